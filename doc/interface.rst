@@ -1,0 +1,135 @@
+Interface specification
+=======================
+
+This document specifies what is seen at the ports and registers of
+``svl_top``. It is written to be verified from: every number a testbench needs
+is given here or in the unit specifications under ``doc/units/``.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (320 MHz). ``W = 2P * 8`` is the width
+of one ADC lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, deasserted through a synchronizer
+   * - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``
+     - in
+     - W
+     - 2P signed 8-bit samples per lane, sample i in bits ``[8i +: 8]``, sample 0
+       oldest
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1
+     - AXI4-Stream handshake
+   * - ``m_axis_tdata_o``
+     - out
+     - P * 48
+     - soft bits, layout below
+   * - ``m_axis_tuser_o``
+     - out
+     - 2P + 2
+     - pilot flags and modulation format
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+
+ADC interface
+-------------
+
+The ADC delivers a full block of 2P samples per lane on every cycle. There is
+no valid or ready. While the block is in reset the samples are discarded.
+
+Output stream
+-------------
+
+Each beat carries P symbols of both polarizations. The LLR of slot s of
+polarization p (0 = X, 1 = Y) of symbol k sits at
+``tdata[((2k + p) * 4 + s) * 6 +: 6]`` as a signed 6-bit value. A positive LLR
+means bit 0 is the more likely value, and an LLR is never zero, so its sign bit
+is the hard decision. QPSK fills slots 0 (I bit) and 1 (Q bit) and sets slots 2
+and 3 to zero. 16QAM fills all four slots (I bits in slots 0 and 2, Q bits in
+slots 1 and 3, Gray, slot 0 and 1 the sign bits).
+
+``tuser[2k + p]`` is high when symbol k of polarization p is a pilot.
+``tuser[2P +: 2]`` holds the beat's modulation format (``0`` QPSK, ``1``
+16QAM).
+
+``m_axis_tvalid_o`` is low while in reset. The demapper writes beats into an
+8-beat FIFO and never stalls the chain. When the FIFO is full a beat is
+dropped, the drop counter increments and the drop interrupt status is set.
+Beats that are accepted leave in order and are never duplicated.
+
+Symbol mapping
+--------------
+
+QPSK bits (b0, b1) map to ``((1 - 2*b0) + j*(1 - 2*b1)) / sqrt(2)``. The
+transmitted data symbols of each polarization are independent bits from the
+data source. Differential encoding, when enabled, is specified with the pilot
+unit.
+
+Pilot scheme
+------------
+
+Each polarization carries one QPSK pilot every S symbols (S = 32 to 256), at
+the symbols whose index n within the transmitted stream satisfies
+``n mod S = 0``. X and Y pilots occupy the same symbol times.
+
+The pilot bits come from the PRBS ``b[k] = b[k-4] xor b[k-9]``
+(polynomial x^9 + x^5 + 1, period 511). Pilot m of a polarization uses the bit
+pair ``(b[2m mod 511], b[(2m+1) mod 511])`` and the QPSK mapping above. The X
+sequence starts from ``b[0..8]`` all ones. The Y sequence is the X sequence
+advanced by 256 bits, so it starts from ``b[0..8] = 0, 0, 0, 0, 1, 1, 0, 0, 1``.
+With bit k of a 9-bit seed word holding ``b[k]``, the seeds are ``0x1FF`` (X)
+and ``0x130`` (Y).
+
+The receiver finds the pilot positions without a frame marker. Quadrant
+differences of successive pilots are invariant to a common rotation of the
+constellation, and their parity follows the same recurrence, which makes the
+first search stage rotation invariant. The recurrence has three terms, so a
+rotation by 90, 180 or 270 degrees turns a valid pilot sequence into one that
+fails the recurrence on the bits themselves. The search is specified in
+``doc/units/svl_pilot.rst``.
+
+Register map
+------------
+
+The register map is specified in ``doc/registers.rst``.

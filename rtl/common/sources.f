@@ -1,0 +1,3 @@
+rtl/common/svl_reset_sync.sv
+rtl/common/svl_ram_1r1w.sv
+rtl/common/svl_pipe.sv

@@ -1,0 +1,236 @@
+// Shared widths, sample and sideband types, configuration and latency budget.
+package svl_pkg;
+
+  // WIDTHS
+  localparam int ADC_W = 8;  // ADC lane sample
+  localparam int SMP_W = 10;  // FE output through EQ input
+  localparam int CD_W = 16;  // CD transform data and coefficients
+  localparam int SYM_W = 12;  // EQ output through demapper input
+  localparam int TAP_W = 16;  // EQ tap
+  localparam int PHASE_W = 16;  // binary angle, 2*pi = 2**PHASE_W
+  localparam int LLR_W = 6;
+  localparam int LLR_SLOTS = 4;  // LLRs per symbol on the output beat
+  localparam int CNT_W = 48;  // EB sample counters
+  localparam int NCO_FRAC_W = 24;  // fraction bits of the interpolator NCO
+  localparam int APB_AW = 12;
+  localparam int APB_DW = 32;
+  localparam int COEF_AW = 8;  // CD coefficient index, N <= 256
+  localparam int FILL_W = 10;  // EB fill, 4P - 1 <= 383
+  localparam int CENTROID_W = 16;
+
+  // FRAME AND FILTER CONSTANTS
+  localparam int OVERLAP = 64;  // CD overlap-save history
+  localparam int BULK_DELAY = 32;  // CD bulk delay of every coefficient set and bypass
+  localparam int EQ_TAPS = 15;
+  localparam int EQ_CENTRE = 7;
+  localparam int SYM_ONE = 512;  // nominal QPSK component amplitude at the EQ output
+  localparam int PILOT_MIN = 32;
+  localparam int PILOT_MAX = 256;
+
+  // LATENCY BUDGET
+  localparam int LAT_FE = 10;
+  localparam int LAT_CD = 40;
+  localparam int LAT_INTERP = 10;
+  localparam int LAT_EB = 2;
+  localparam int LAT_EQ = 10;
+  localparam int LAT_FOE = 8;
+  localparam int LAT_CPR = 36;
+  localparam int LAT_CPR_ERR = 38;  // CPR input to equalizer error output
+  localparam int LAT_DEMAP = 6;
+  localparam int D_RET = LAT_FOE + LAT_CPR_ERR;  // EQ output to error return
+
+  function automatic int frame_len(int p);
+    return 2 * p + OVERLAP;
+  endfunction
+
+  function automatic int lat_pilot(int p);
+    return (PILOT_MAX + p - 1) / p + 4;
+  endfunction
+
+  function automatic int lat_total(int p);
+    return LAT_FE + LAT_CD + LAT_INTERP + LAT_EB + LAT_EQ + LAT_FOE + LAT_CPR + lat_pilot(p)
+        + LAT_DEMAP;
+  endfunction
+
+  // SAMPLES
+  typedef struct packed {
+    logic signed [SMP_W-1:0] re;
+    logic signed [SMP_W-1:0] im;
+  } smp_t;
+
+  typedef struct packed {
+    logic signed [SYM_W-1:0] re;
+    logic signed [SYM_W-1:0] im;
+  } sym_t;
+
+  typedef struct packed {
+    logic signed [7:0] re;
+    logic signed [7:0] im;
+  } smp8_t;
+
+  typedef struct packed {
+    logic signed [CD_W-1:0] re;
+    logic signed [CD_W-1:0] im;
+  } coef_t;
+
+  // MODES
+  typedef enum logic [1:0] {
+    MOD_QPSK  = 2'd0,
+    MOD_16QAM = 2'd1
+  } mod_e;
+
+  typedef enum logic [1:0] {
+    ERR_NONE = 2'd0,
+    ERR_CMA  = 2'd1,
+    ERR_RDE  = 2'd2,
+    ERR_DD   = 2'd3
+  } err_mode_e;
+
+  // SIDEBANDS
+  typedef struct packed {
+    logic valid;
+    logic epoch;
+  } side_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      epoch;
+    err_mode_e mode;  // error the equalizer wants for this block
+  } sym_side_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    logic [3:0][4:0] deskew;  // per lane XI, XQ, YI, YQ, in samples
+    logic            dc_en;
+    logic [3:0]      dc_shift;
+    logic            agc_en;
+    logic [15:0]     agc_target;  // mean |x|^2 per polarization at the FE output
+    logic [3:0]      agc_shift;
+  } cfg_fe_t;
+
+  typedef struct packed {
+    logic bypass;
+    logic bank;  // coefficient bank for blocks of this epoch
+  } cfg_cd_t;
+
+  typedef struct packed {
+    logic       acq_en;
+    logic [3:0] acq_log2;  // acquisition window, 2**acq_log2 blocks
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+  } cfg_tl_t;
+
+  typedef struct packed {
+    logic        freeze;
+    logic        dd_en;
+    logic [4:0]  mu_cma_shift;
+    logic [4:0]  mu_dd_shift;
+    logic [15:0] cma_x_updates;  // length of the X-only CMA phase
+    logic [15:0] cma_xy_updates;  // length of the joint CMA phase
+  } cfg_eq_t;
+
+  typedef struct packed {
+    logic               en;
+    logic [3:0]         win_log2;  // estimator window, 2**win_log2 blocks
+    logic [3:0]         avg_shift;
+    logic [PHASE_W-1:0] dw_manual;  // per-symbol phase step when disabled
+  } cfg_foe_t;
+
+  typedef struct packed {
+    logic       vv_en;
+    logic [4:0] vv_n;  // half window, 2N+1 symbols
+    logic       dpll_en;
+    logic [3:0] kp_shift;  // Kp = 2**-kp_shift
+    logic [4:0] ki_shift;  // Ki = 2**-ki_shift
+    logic       l2;  // integral latency L = 2P instead of P
+  } cfg_cpr_t;
+
+  typedef struct packed {
+    logic [8:0] spacing;  // S, 32..256
+    logic [3:0] lock_count;  // consecutive pilot matches to lock
+    logic [5:0] err_limit;  // pilot errors in 64 that drop lock
+    logic       diff_en;
+  } cfg_pilot_t;
+
+  typedef struct packed {
+    logic [3:0] noise_shift;  // leak of the noise average
+  } cfg_demap_t;
+
+  typedef struct packed {
+    mod_e       mod;
+    cfg_fe_t    fe;
+    cfg_cd_t    cd;
+    cfg_tl_t    tl;
+    cfg_eq_t    eq;
+    cfg_foe_t   foe;
+    cfg_cpr_t   cpr;
+    cfg_pilot_t pilot;
+    cfg_demap_t demap;
+  } cfg_t;
+
+  // STATUS
+  typedef struct packed {
+    logic [1:0][15:0] agc_gain;  // per polarization
+    logic             los;
+  } stat_fe_t;
+
+  typedef struct packed {
+    logic                    acq_done;
+    logic                    lock;
+    logic signed [31:0]      freq;  // loop integrator
+  } stat_tl_t;
+
+  typedef struct packed {
+    logic [FILL_W-1:0] fill;
+    logic [CNT_W-1:0]  wr_count;
+    logic [CNT_W-1:0]  rd_count;
+  } stat_eb_t;
+
+  typedef struct packed {
+    logic [2:0]  phase;  // start-up sequence state
+    logic [15:0] updates;
+  } stat_eq_t;
+
+  typedef struct packed {
+    logic signed [PHASE_W-1:0] dw;  // current per-symbol phase step
+  } stat_foe_t;
+
+  typedef struct packed {
+    logic signed [1:0][PHASE_W-1:0] freq;  // integral path per polarization
+  } stat_cpr_t;
+
+  typedef struct packed {
+    logic [1:0]       lock;
+    logic [1:0][15:0] err_count;  // pilot errors since restart
+    logic [1:0][15:0] slip_count;
+    logic [1:0][7:0]  offset;  // found pilot position
+  } stat_pilot_t;
+
+  typedef struct packed {
+    logic [31:0]      drop_count;
+    logic [1:0][15:0] noise;  // sigma^2 per polarization
+  } stat_demap_t;
+
+  typedef struct packed {
+    stat_fe_t          fe;
+    stat_tl_t          tl;
+    stat_eb_t          eb;
+    logic [FILL_W-1:0] eb_fill_min;
+    logic [FILL_W-1:0] eb_fill_max;
+    stat_eq_t          eq;
+    stat_foe_t         foe;
+    stat_cpr_t         cpr;
+    stat_pilot_t       pilot;
+    stat_demap_t       demap;
+  } mon_snap_t;
+
+  // INTERRUPT SOURCES
+  typedef enum int {
+    IRQ_DROP       = 0,
+    IRQ_PILOT_LOSS = 1,
+    IRQ_TL_LOSS    = 2,
+    IRQ_LOS        = 3
+  } irq_e;
+  localparam int IRQ_N = 4;
+
+endpackage
