@@ -34,7 +34,7 @@ lint-slang-%:
 sim-verilator-%:
 	@mkdir -p $(BUILD)/verilator/$*
 	$(PYTHON) dv/run_verilator.py --top $($*_TOP) --module $($*_MODULE) \
-	  --filelist $(FILELIST) --build $(BUILD)/verilator/$* \
+	  --filelist $(or $($*_FILELIST),$(FILELIST)) --build $(BUILD)/verilator/$* \
 	  $(addprefix --param ,$($*_PARAMS)) > $(BUILD)/verilator/$*/sim.log 2>&1 || \
 	  (tail -40 $(BUILD)/verilator/$*/sim.log; exit 1)
 	@$(PYTHON) dv/check_results.py $(BUILD)/verilator/$*/results.xml

@@ -18,6 +18,7 @@ def main():
     parser.add_argument("--testcase", default=None)
     args = parser.parse_args()
 
+    sys.path[:0] = [os.path.abspath("dv"), os.path.abspath("dv/tests")]
     params = dict(p.split("=", 1) for p in args.param)
     build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
                   "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",
@@ -26,12 +27,11 @@ def main():
         build_args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
     runner.build(hdl_toplevel=args.top, parameters=params, build_dir=args.build,
-                 build_args=build_args, timescale=("1ns", "1ps"))
-    runner.test(hdl_toplevel=args.top, test_module=args.module, build_dir=args.build,
-                test_dir=args.build, results_xml="results.xml",
+                 build_args=build_args, timescale=("1ns", "1ps"), cwd=os.getcwd())
+    runner.test(hdl_toplevel=args.top, hdl_toplevel_lang="verilog", test_module=args.module, build_dir=args.build,
+                test_dir=args.build,
+                results_xml=os.path.abspath(os.path.join(args.build, "results.xml")),
                 testcase=args.testcase,
-                extra_env={"PYTHONPATH": os.pathsep.join(
-                    [os.path.abspath("dv"), os.path.abspath("dv/tests")])},
                 plusargs=["+verilator+rand+reset+2"])
     return 0
 
