@@ -7,7 +7,7 @@ COCOTB_GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --py
 # A failed assertion or $$error makes the simulator exit 1; a failed cocotb test
 # does not, so the results file is read as well.
 # $(1): test name, with $(1)_TOP, $(1)_MODULE and $(1)_PARAMS set by dv/tests/*.mk;
-# $(1)_RANDOM_INIT starts every state element of the top from a random value.
+# $(1)_FILELIST replaces the design list; $(1)_RANDOM_INIT starts every state element of the top from a random value.
 define poppy_test
 sim-poppy-$(1):
 	@mkdir -p $(BUILD)/poppy/$(1)
@@ -16,7 +16,7 @@ sim-poppy-$(1):
 	COCOTB_RESULTS_FILE=$(abspath $(BUILD)/poppy/$(1)/results.xml) \
 	COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) \
 	GPI_USERS="$(COCOTB_GPI_USERS)" PYTHONPATH=$(abspath dv):$(abspath dv/tests) \
-	$(POPPY) sim -f $(FILELIST) --top $($(1)_TOP) $(addprefix -G,$($(1)_PARAMS)) \
+	$(POPPY) sim -f $(or $($(1)_FILELIST),$(FILELIST)) --top $($(1)_TOP) $(addprefix -G,$($(1)_PARAMS)) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) \
 	  $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $($(1)_TOP)) \
 	  > $(BUILD)/poppy/$(1)/sim.log 2>&1 || (tail -40 $(BUILD)/poppy/$(1)/sim.log; exit 1)
