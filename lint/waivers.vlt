@@ -1,1 +1,8 @@
 `verilator_config
+
+// Concurrent assertions read the reset in their disable clause, which Verilator
+// counts as a synchronous use of an asynchronous reset.
+lint_off -rule SYNCASYNCNET
+
+// APB4 protection attributes carry no meaning for this block (doc/registers.rst).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/svl_regs.sv" -match "*pprot_i*"

@@ -33,7 +33,7 @@ module svl_top
     output logic                 irq_o
 );
 
-`include "svl_assert.svh"
+  `include "svl_assert.svh"
 
   localparam int EP = 2 * P;
   localparam int EP4 = P / 4;
@@ -48,19 +48,19 @@ module svl_top
   );
 
   // REGISTERS
-  cfg_t              cfg;
-  logic              epoch;
-  logic              restart;
-  logic              coef_we;
-  logic              coef_bank;
-  logic [COEF_AW-1:0] coef_addr;
-  coef_t             coef_wdata;
-  coef_t             coef_rdata;
-  logic              cd_bank_use;
-  logic              out_epoch;
-  logic              snapshot;
-  mon_snap_t         snap;
-  logic [IRQ_N-1:0]  irq_src;
+  cfg_t                    cfg;
+  logic                    epoch;
+  logic                    restart;
+  logic                    coef_we;
+  logic                    coef_bank;
+  logic      [COEF_AW-1:0] coef_addr;
+  coef_t                   coef_wdata;
+  coef_t                   coef_rdata;
+  logic                    cd_bank_use;
+  logic                    out_epoch;
+  logic                    snapshot;
+  mon_snap_t               snap;
+  logic      [  IRQ_N-1:0] irq_src;
 
   svl_regs #(
       .P(P)
@@ -94,10 +94,10 @@ module svl_top
   );
 
   // FRONT END
-  smp_t [EP-1:0] fe_x;
-  smp_t [EP-1:0] fe_y;
-  side_t         fe_side;
-  stat_fe_t      fe_stat;
+  smp_t     [EP-1:0] fe_x;
+  smp_t     [EP-1:0] fe_y;
+  side_t             fe_side;
+  stat_fe_t          fe_stat;
 
   svl_fe #(
       .P(P)
@@ -118,9 +118,9 @@ module svl_top
   );
 
   // CD COMPENSATION
-  smp_t [EP-1:0] cd_x;
-  smp_t [EP-1:0] cd_y;
-  side_t         cd_side;
+  smp_t  [EP-1:0] cd_x;
+  smp_t  [EP-1:0] cd_y;
+  side_t          cd_side;
 
   svl_cd #(
       .P(P)
@@ -143,13 +143,13 @@ module svl_top
   );
 
   // INTERPOLATOR
-  logic [NCO_FRAC_W-1:0] nco_delta;
-  logic                  nco_load;
-  logic [  NCO_FRAC_W:0] nco_phase;
-  smp_t [EP-1:0]         ip_x;
-  smp_t [EP-1:0]         ip_y;
-  logic                  ip_skip;
-  side_t                 ip_side;
+  logic  [NCO_FRAC_W-1:0] nco_delta;
+  logic                   nco_load;
+  logic  [  NCO_FRAC_W:0] nco_phase;
+  smp_t  [        EP-1:0] ip_x;
+  smp_t  [        EP-1:0] ip_y;
+  logic                   ip_skip;
+  side_t                  ip_side;
 
   svl_interp #(
       .P(P)
@@ -169,11 +169,11 @@ module svl_top
   );
 
   // ELASTIC BUFFER
-  smp_t [EP-1:0] eb_x;
-  smp_t [EP-1:0] eb_y;
-  side_t         eb_side;
-  logic          eb_parity;
-  stat_eb_t      eb_stat;
+  smp_t     [EP-1:0] eb_x;
+  smp_t     [EP-1:0] eb_y;
+  side_t             eb_side;
+  logic              eb_parity;
+  stat_eb_t          eb_stat;
 
   svl_ebuf #(
       .P(P)
@@ -215,14 +215,14 @@ module svl_top
   );
 
   // EQUALIZER
-  sym_t [P-1:0]   eq_x;
-  sym_t [P-1:0]   eq_y;
-  sym_side_t      eq_side;
-  sym_t [EP4-1:0] err_x;
-  sym_t [EP4-1:0] err_y;
-  side_t          err_side;
-  logic [1:0]     err_phase;
-  stat_eq_t       eq_stat;
+  sym_t      [  P-1:0] eq_x;
+  sym_t      [  P-1:0] eq_y;
+  sym_side_t           eq_side;
+  sym_t      [EP4-1:0] err_x;
+  sym_t      [EP4-1:0] err_y;
+  side_t               err_side;
+  logic      [    1:0] err_phase;
+  stat_eq_t            eq_stat;
 
   svl_eq #(
       .P(P)
@@ -246,12 +246,12 @@ module svl_top
   );
 
   // FREQUENCY OFFSET
-  sym_t [P-1:0]       foe_x;
-  sym_t [P-1:0]       foe_y;
-  sym_side_t          foe_side;
-  logic [PHASE_W-1:0] foe_ph0;
-  logic [PHASE_W-1:0] foe_dw;
-  stat_foe_t          foe_stat;
+  sym_t      [      P-1:0] foe_x;
+  sym_t      [      P-1:0] foe_y;
+  sym_side_t               foe_side;
+  logic      [PHASE_W-1:0] foe_ph0;
+  logic      [PHASE_W-1:0] foe_dw;
+  stat_foe_t               foe_stat;
 
   svl_foe #(
       .P(P)
@@ -301,29 +301,29 @@ module svl_top
   );
 
   // PILOT SYNC
-  sym_t [P-1:0] pl_x;
-  sym_t [P-1:0] pl_y;
-  logic [P-1:0] pl_flag_x;
-  logic [P-1:0] pl_flag_y;
-  side_t        pl_side;
-  stat_pilot_t  pl_stat;
+  sym_t        [P-1:0] pl_x;
+  sym_t        [P-1:0] pl_y;
+  logic        [P-1:0] pl_flag_x;
+  logic        [P-1:0] pl_flag_y;
+  side_t               pl_side;
+  stat_pilot_t         pl_stat;
 
   svl_pilot #(
       .P(P)
   ) u_pilot (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .restart_i (restart),
-      .cfg_i     (cfg.pilot),
-      .x_i       (cpr_x),
-      .y_i       (cpr_y),
-      .side_i    (cpr_side),
-      .x_o       (pl_x),
-      .y_o       (pl_y),
-      .flag_x_o  (pl_flag_x),
-      .flag_y_o  (pl_flag_y),
-      .side_o    (pl_side),
-      .stat_o    (pl_stat)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .restart_i(restart),
+      .cfg_i    (cfg.pilot),
+      .x_i      (cpr_x),
+      .y_i      (cpr_y),
+      .side_i   (cpr_side),
+      .x_o      (pl_x),
+      .y_o      (pl_y),
+      .flag_x_o (pl_flag_x),
+      .flag_y_o (pl_flag_y),
+      .side_o   (pl_side),
+      .stat_o   (pl_stat)
   );
 
   // DEMAPPER AND OUTPUT
@@ -356,22 +356,22 @@ module svl_top
   svl_mon #(
       .P(P)
   ) u_mon (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .restart_i   (restart),
-      .snapshot_i  (snapshot),
-      .fe_i        (fe_stat),
-      .tl_i        (tl_stat),
-      .eb_i        (eb_stat),
-      .eb_valid_i  (eb_side.valid),
-      .eq_i        (eq_stat),
-      .foe_i       (foe_stat),
-      .cpr_i       (cpr_stat),
-      .pilot_i     (pl_stat),
-      .demap_i     (dm_stat),
-      .drop_i      (dm_drop),
-      .snap_o      (snap),
-      .irq_src_o   (irq_src)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .restart_i (restart),
+      .snapshot_i(snapshot),
+      .fe_i      (fe_stat),
+      .tl_i      (tl_stat),
+      .eb_i      (eb_stat),
+      .eb_valid_i(eb_side.valid),
+      .eq_i      (eq_stat),
+      .foe_i     (foe_stat),
+      .cpr_i     (cpr_stat),
+      .pilot_i   (pl_stat),
+      .demap_i   (dm_stat),
+      .drop_i    (dm_drop),
+      .snap_o    (snap),
+      .irq_src_o (irq_src)
   );
 
   `SVL_ASSERT_INIT(a_p_supported, P == 32 || P == 96)

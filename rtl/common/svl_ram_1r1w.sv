@@ -13,7 +13,7 @@ module svl_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-`include "svl_assert.svh"
+  `include "svl_assert.svh"
 
   // BEHAVIOURAL ARRAY
   // A read of the address written in the same cycle returns the old word, as the

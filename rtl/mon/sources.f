@@ -1,0 +1,1 @@
+rtl/mon/svl_mon.sv

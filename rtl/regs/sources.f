@@ -1,0 +1,1 @@
+rtl/regs/svl_regs.sv

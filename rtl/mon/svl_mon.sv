@@ -1,0 +1,103 @@
+// Status collection, snapshot capture and interrupt events.
+module svl_mon
+  import svl_pkg::*;
+#(
+    parameter int P = 32
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    restart_i,
+    input  logic                    snapshot_i,
+    input  stat_fe_t                fe_i,
+    input  stat_tl_t                tl_i,
+    input  stat_eb_t                eb_i,
+    input  logic                    eb_valid_i,
+    input  stat_eq_t                eq_i,
+    input  stat_foe_t               foe_i,
+    input  stat_cpr_t               cpr_i,
+    input  stat_pilot_t             pilot_i,
+    input  stat_demap_t             demap_i,
+    input  logic                    drop_i,
+    output mon_snap_t               snap_o,
+    output logic        [IRQ_N-1:0] irq_src_o
+);
+
+  `include "svl_assert.svh"
+
+  // EB FILL EXTREMES
+  // The extremes restart from the current fill after reset, at every snapshot and
+  // at relock.
+  logic              fill_first_q;
+  logic [FILL_W-1:0] fill_min_q;
+  logic [FILL_W-1:0] fill_max_q;
+  logic [FILL_W-1:0] fill_min_d;
+  logic [FILL_W-1:0] fill_max_d;
+
+  assign fill_min_d = (fill_first_q || eb_i.fill < fill_min_q) ? eb_i.fill : fill_min_q;
+  assign fill_max_d = (fill_first_q || eb_i.fill > fill_max_q) ? eb_i.fill : fill_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_first_q <= 1'b1;
+      fill_min_q   <= '0;
+      fill_max_q   <= '0;
+    end else if (snapshot_i || restart_i || fill_first_q) begin
+      fill_first_q <= 1'b0;
+      fill_min_q   <= eb_i.fill;
+      fill_max_q   <= eb_i.fill;
+    end else begin
+      fill_min_q <= fill_min_d;
+      fill_max_q <= fill_max_d;
+    end
+  end
+
+  // SNAPSHOT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_o <= '0;
+    end else if (snapshot_i) begin
+      snap_o.fe <= fe_i;
+      snap_o.tl <= tl_i;
+      snap_o.eb <= eb_i;
+      snap_o.eb_fill_min <= fill_min_d;
+      snap_o.eb_fill_max <= fill_max_d;
+      snap_o.eq <= eq_i;
+      snap_o.foe <= foe_i;
+      snap_o.cpr <= cpr_i;
+      snap_o.pilot <= pilot_i;
+      snap_o.demap <= demap_i;
+    end
+  end
+
+  // INTERRUPT EVENTS
+  logic [1:0] pilot_lock_q;
+  logic       tl_lock_q;
+  logic       los_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pilot_lock_q <= '0;
+      tl_lock_q <= 1'b0;
+      los_q <= 1'b0;
+    end else begin
+      pilot_lock_q <= pilot_i.lock;
+      tl_lock_q <= tl_i.lock;
+      los_q <= fe_i.los;
+    end
+  end
+
+  always_comb begin
+    irq_src_o = '0;
+    irq_src_o[IRQ_DROP] = drop_i;
+    irq_src_o[IRQ_PILOT_LOSS] = |(pilot_lock_q & ~pilot_i.lock);
+    irq_src_o[IRQ_TL_LOSS] = tl_lock_q && !tl_i.lock;
+    irq_src_o[IRQ_LOS] = fe_i.los && !los_q;
+  end
+
+  // ASSERTIONS
+  `SVL_ASSERT(a_fill_order, fill_first_q || fill_min_q <= fill_max_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_fill_bound, eb_i.fill < FILL_W'(4 * P), clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_irq_known, irq_src_o, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_eb_valid_known, eb_valid_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,490 @@
+// APB4 register block with shadow configuration, data-aligned commit and interrupts.
+module svl_regs
+  import svl_pkg::*;
+#(
+    parameter int P = 32
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic      [ APB_AW-1:0] paddr_i,
+    input  logic      [ APB_DW-1:0] pwdata_i,
+    input  logic      [        3:0] pstrb_i,
+    input  logic      [        2:0] pprot_i,
+    output logic      [ APB_DW-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+    // configuration
+    output cfg_t                    cfg_o,
+    output logic                    epoch_o,
+    output logic                    restart_o,
+    // CD coefficient banks
+    output logic                    coef_we_o,
+    output logic                    coef_bank_o,
+    output logic      [COEF_AW-1:0] coef_addr_o,
+    output coef_t                   coef_wdata_o,
+    input  coef_t                   coef_rdata_i,
+    input  logic                    cd_bank_use_i,
+    // drain and status
+    input  logic                    out_epoch_i,
+    output logic                    snapshot_o,
+    input  mon_snap_t               snap_i,
+    input  logic      [  IRQ_N-1:0] irq_src_i,
+    output logic                    irq_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int N = frame_len(P);
+  localparam logic [31:0] ID_VALUE = 32'h5356_4C01;
+  localparam logic [3:0] KP_RESET = (P == 32) ? 4'd5 : 4'd6;
+
+  // ADDRESS MAP
+  localparam int unsigned WordW = APB_AW - 2;
+  typedef logic [WordW-1:0] word_addr_t;
+
+  localparam word_addr_t AddrId = word_addr_t'('h000 >> 2);
+  localparam word_addr_t AddrBuild = word_addr_t'('h004 >> 2);
+  localparam word_addr_t AddrLatency = word_addr_t'('h008 >> 2);
+  localparam word_addr_t AddrCtrl = word_addr_t'('h010 >> 2);
+  localparam word_addr_t AddrStatus = word_addr_t'('h014 >> 2);
+  localparam word_addr_t AddrIrqStatus = word_addr_t'('h018 >> 2);
+  localparam word_addr_t AddrIrqEnable = word_addr_t'('h01C >> 2);
+  localparam word_addr_t AddrMode = word_addr_t'('h040 >> 2);
+  localparam word_addr_t AddrFeDeskew = word_addr_t'('h044 >> 2);
+  localparam word_addr_t AddrFeCtrl = word_addr_t'('h048 >> 2);
+  localparam word_addr_t AddrFeAgc = word_addr_t'('h04C >> 2);
+  localparam word_addr_t AddrCdCtrl = word_addr_t'('h050 >> 2);
+  localparam word_addr_t AddrTlCtrl = word_addr_t'('h054 >> 2);
+  localparam word_addr_t AddrEqCtrl = word_addr_t'('h058 >> 2);
+  localparam word_addr_t AddrEqCmaLen = word_addr_t'('h05C >> 2);
+  localparam word_addr_t AddrFoeCtrl = word_addr_t'('h060 >> 2);
+  localparam word_addr_t AddrFoeDw = word_addr_t'('h064 >> 2);
+  localparam word_addr_t AddrCprCtrl = word_addr_t'('h068 >> 2);
+  localparam word_addr_t AddrPilotCtrl = word_addr_t'('h06C >> 2);
+  localparam word_addr_t AddrDemapCtrl = word_addr_t'('h070 >> 2);
+  localparam word_addr_t AddrSnapFirst = word_addr_t'('h100 >> 2);
+  localparam word_addr_t AddrSnapLast = word_addr_t'('h140 >> 2);
+  localparam word_addr_t AddrCoefFirst = word_addr_t'('h400 >> 2);
+
+  localparam int CtrlCommit = 0;
+  localparam int CtrlSwap = 1;
+  localparam int CtrlRelock = 2;
+  localparam int CtrlSnapshot = 3;
+
+  // RESET CONFIGURATION
+  function automatic cfg_t cfg_reset();
+    cfg_t cfg;
+    cfg = '0;
+    cfg.mod = MOD_QPSK;
+    cfg.fe.dc_en = 1'b1;
+    cfg.fe.dc_shift = 4'd8;
+    cfg.fe.agc_en = 1'b1;
+    cfg.fe.agc_shift = 4'd4;
+    cfg.fe.agc_target = 16'd32768;
+    cfg.cd.bypass = 1'b1;
+    cfg.tl.acq_en = 1'b1;
+    cfg.tl.acq_log2 = 4'd6;
+    cfg.tl.kp_shift = 5'd8;
+    cfg.tl.ki_shift = 5'd16;
+    cfg.eq.dd_en = 1'b1;
+    cfg.eq.mu_cma_shift = 5'd12;
+    cfg.eq.mu_dd_shift = 5'd12;
+    cfg.eq.cma_x_updates = 16'd256;
+    cfg.eq.cma_xy_updates = 16'd256;
+    cfg.foe.en = 1'b1;
+    cfg.foe.win_log2 = 4'd4;
+    cfg.foe.avg_shift = 4'd3;
+    cfg.cpr.dpll_en = 1'b1;
+    cfg.cpr.vv_n = 5'd8;
+    cfg.cpr.kp_shift = KP_RESET;
+    cfg.cpr.ki_shift = 5'd10;
+    cfg.pilot.spacing = 9'd64;
+    cfg.pilot.lock_count = 4'd4;
+    cfg.pilot.err_limit = 6'd8;
+    cfg.demap.noise_shift = 4'd6;
+    return cfg;
+  endfunction
+
+  // SHADOW REGISTER FIELDS
+  function automatic logic [31:0] cfg_word(cfg_t cfg, word_addr_t addr);
+    logic [31:0] word;
+    word = '0;
+    unique case (addr)
+      AddrMode:      word[0] = (cfg.mod == MOD_16QAM);
+      AddrFeDeskew: begin
+        word[4:0]   = cfg.fe.deskew[0];
+        word[12:8]  = cfg.fe.deskew[1];
+        word[20:16] = cfg.fe.deskew[2];
+        word[28:24] = cfg.fe.deskew[3];
+      end
+      AddrFeCtrl: begin
+        word[0]     = cfg.fe.dc_en;
+        word[7:4]   = cfg.fe.dc_shift;
+        word[8]     = cfg.fe.agc_en;
+        word[15:12] = cfg.fe.agc_shift;
+      end
+      AddrFeAgc:     word[15:0] = cfg.fe.agc_target;
+      AddrCdCtrl:    word[0] = cfg.cd.bypass;
+      AddrTlCtrl: begin
+        word[0]     = cfg.tl.acq_en;
+        word[7:4]   = cfg.tl.acq_log2;
+        word[12:8]  = cfg.tl.kp_shift;
+        word[20:16] = cfg.tl.ki_shift;
+      end
+      AddrEqCtrl: begin
+        word[0]     = cfg.eq.freeze;
+        word[1]     = cfg.eq.dd_en;
+        word[12:8]  = cfg.eq.mu_cma_shift;
+        word[20:16] = cfg.eq.mu_dd_shift;
+      end
+      AddrEqCmaLen: begin
+        word[15:0]  = cfg.eq.cma_x_updates;
+        word[31:16] = cfg.eq.cma_xy_updates;
+      end
+      AddrFoeCtrl: begin
+        word[0]     = cfg.foe.en;
+        word[11:8]  = cfg.foe.win_log2;
+        word[19:16] = cfg.foe.avg_shift;
+      end
+      AddrFoeDw:     word[15:0] = cfg.foe.dw_manual;
+      AddrCprCtrl: begin
+        word[0]     = cfg.cpr.vv_en;
+        word[1]     = cfg.cpr.dpll_en;
+        word[2]     = cfg.cpr.l2;
+        word[12:8]  = cfg.cpr.vv_n;
+        word[19:16] = cfg.cpr.kp_shift;
+        word[28:24] = cfg.cpr.ki_shift;
+      end
+      AddrPilotCtrl: begin
+        word[8:0]   = cfg.pilot.spacing;
+        word[15:12] = cfg.pilot.lock_count;
+        word[21:16] = cfg.pilot.err_limit;
+        word[24]    = cfg.pilot.diff_en;
+      end
+      AddrDemapCtrl: word[3:0] = cfg.demap.noise_shift;
+      default:       word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic cfg_t cfg_write(cfg_t cfg, word_addr_t addr, logic [31:0] word);
+    cfg_t next;
+    next = cfg;
+    unique case (addr)
+      AddrMode:      next.mod = word[0] ? MOD_16QAM : MOD_QPSK;
+      AddrFeDeskew: begin
+        next.fe.deskew[0] = word[4:0];
+        next.fe.deskew[1] = word[12:8];
+        next.fe.deskew[2] = word[20:16];
+        next.fe.deskew[3] = word[28:24];
+      end
+      AddrFeCtrl: begin
+        next.fe.dc_en     = word[0];
+        next.fe.dc_shift  = word[7:4];
+        next.fe.agc_en    = word[8];
+        next.fe.agc_shift = word[15:12];
+      end
+      AddrFeAgc:     next.fe.agc_target = word[15:0];
+      AddrCdCtrl:    next.cd.bypass = word[0];
+      AddrTlCtrl: begin
+        next.tl.acq_en   = word[0];
+        next.tl.acq_log2 = word[7:4];
+        next.tl.kp_shift = word[12:8];
+        next.tl.ki_shift = word[20:16];
+      end
+      AddrEqCtrl: begin
+        next.eq.freeze       = word[0];
+        next.eq.dd_en        = word[1];
+        next.eq.mu_cma_shift = word[12:8];
+        next.eq.mu_dd_shift  = word[20:16];
+      end
+      AddrEqCmaLen: begin
+        next.eq.cma_x_updates  = word[15:0];
+        next.eq.cma_xy_updates = word[31:16];
+      end
+      AddrFoeCtrl: begin
+        next.foe.en        = word[0];
+        next.foe.win_log2  = word[11:8];
+        next.foe.avg_shift = word[19:16];
+      end
+      AddrFoeDw:     next.foe.dw_manual = word[15:0];
+      AddrCprCtrl: begin
+        next.cpr.vv_en    = word[0];
+        next.cpr.dpll_en  = word[1];
+        next.cpr.l2       = word[2];
+        next.cpr.vv_n     = word[12:8];
+        next.cpr.kp_shift = word[19:16];
+        next.cpr.ki_shift = word[28:24];
+      end
+      AddrPilotCtrl: begin
+        next.pilot.spacing    = word[8:0];
+        next.pilot.lock_count = word[15:12];
+        next.pilot.err_limit  = word[21:16];
+        next.pilot.diff_en    = word[24];
+      end
+      AddrDemapCtrl: next.demap.noise_shift = word[3:0];
+      default:       next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [31:0] merge_strb(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] word;
+    for (int b = 0; b < 4; b++) begin
+      word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return word;
+  endfunction
+
+  // SNAPSHOT READBACK
+  function automatic logic [31:0] snap_word(mon_snap_t snap, word_addr_t addr);
+    logic [31:0] word;
+    word = '0;
+    unique case (addr)
+      word_addr_t'('h100 >> 2): word = {snap.fe.agc_gain[1], snap.fe.agc_gain[0]};
+      word_addr_t'('h104 >> 2): word[0] = snap.fe.los;
+      word_addr_t'('h108 >> 2): word[1:0] = {snap.tl.lock, snap.tl.acq_done};
+      word_addr_t'('h10C >> 2): word = snap.tl.freq;
+      word_addr_t'('h110 >> 2): begin
+        word[9:0]   = snap.eb.fill;
+        word[19:10] = snap.eb_fill_min;
+        word[29:20] = snap.eb_fill_max;
+      end
+      word_addr_t'('h114 >> 2): word = snap.eb.wr_count[31:0];
+      word_addr_t'('h118 >> 2): word[15:0] = snap.eb.wr_count[47:32];
+      word_addr_t'('h11C >> 2): word = snap.eb.rd_count[31:0];
+      word_addr_t'('h120 >> 2): word[15:0] = snap.eb.rd_count[47:32];
+      word_addr_t'('h124 >> 2): begin
+        word[2:0]   = snap.eq.phase;
+        word[31:16] = snap.eq.updates;
+      end
+      word_addr_t'('h128 >> 2): word[15:0] = snap.foe.dw;
+      word_addr_t'('h12C >> 2): word = {snap.cpr.freq[1], snap.cpr.freq[0]};
+      word_addr_t'('h130 >> 2): begin
+        word[1:0]   = snap.pilot.lock;
+        word[15:8]  = snap.pilot.offset[0];
+        word[23:16] = snap.pilot.offset[1];
+      end
+      word_addr_t'('h134 >> 2): word = {snap.pilot.err_count[1], snap.pilot.err_count[0]};
+      word_addr_t'('h138 >> 2): word = {snap.pilot.slip_count[1], snap.pilot.slip_count[0]};
+      word_addr_t'('h13C >> 2): word = snap.demap.drop_count;
+      word_addr_t'('h140 >> 2): word = {snap.demap.noise[1], snap.demap.noise[0]};
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // APB PHASES
+  logic       ready_q;
+  logic       setup;
+  logic       access;
+  word_addr_t word_addr;
+  logic       is_config;
+  logic       is_snap;
+  logic       is_coef;
+  logic       is_coef_window;
+  logic       is_known;
+  logic       is_read_only;
+
+  assign setup = psel_i && !penable_i && ready_q;
+  assign access = psel_i && penable_i && ready_q;
+  assign word_addr = paddr_i[APB_AW-1:2];
+
+  always_comb begin
+    unique case (word_addr)
+      AddrMode, AddrFeDeskew, AddrFeCtrl, AddrFeAgc, AddrCdCtrl, AddrTlCtrl, AddrEqCtrl,
+          AddrEqCmaLen, AddrFoeCtrl, AddrFoeDw, AddrCprCtrl, AddrPilotCtrl, AddrDemapCtrl:
+      is_config = 1'b1;
+      default: is_config = 1'b0;
+    endcase
+  end
+
+  assign is_snap = (word_addr >= AddrSnapFirst) && (word_addr <= AddrSnapLast);
+  assign is_coef_window = (word_addr >= AddrCoefFirst)
+      && (word_addr < AddrCoefFirst + word_addr_t'(256));
+  assign is_coef = is_coef_window && (word_addr - AddrCoefFirst < word_addr_t'(N));
+  assign is_read_only = is_snap || (word_addr == AddrId) || (word_addr == AddrBuild)
+      || (word_addr == AddrLatency) || (word_addr == AddrStatus);
+  assign is_known = is_config || is_snap || is_coef || is_read_only || (word_addr == AddrCtrl)
+      || (word_addr == AddrIrqStatus) || (word_addr == AddrIrqEnable);
+
+  // STATE
+  cfg_t             shadow_q;
+  cfg_t             active_q;
+  logic             epoch_q;
+  logic             pending_q;
+  logic             restart_q;
+  logic             snapshot_q;
+  logic [IRQ_N-1:0] irq_status_q;
+  logic [IRQ_N-1:0] irq_enable_q;
+  logic             irq_q;
+  logic [     31:0] rdata_q;
+  logic             swap_pending;
+
+  assign swap_pending = (cd_bank_use_i != active_q.cd.bank);
+
+  // ERROR AND WRITE STROBES
+  logic        ctrl_write;
+  logic        commit_req;
+  logic        commit;
+  logic        error;
+  logic        write_ok;
+  logic [31:0] ctrl_bits;
+
+  assign ctrl_write = access && pwrite_i && (word_addr == AddrCtrl);
+  assign ctrl_bits  = pstrb_i[0] ? pwdata_i : '0;
+  assign commit_req = ctrl_write && ctrl_bits[CtrlCommit];
+
+  always_comb begin
+    error = 1'b0;
+    if (!is_known) begin
+      error = 1'b1;
+    end else if (pwrite_i) begin
+      if (is_read_only) begin
+        error = 1'b1;
+      end else if (is_coef && swap_pending) begin
+        error = 1'b1;
+      end else if ((word_addr == AddrCtrl) && ctrl_bits[CtrlCommit] && pending_q) begin
+        error = 1'b1;
+      end
+    end
+  end
+
+  assign write_ok = access && pwrite_i && !error;
+  assign commit   = commit_req && !error;
+
+  // SHADOW AND ACTIVE CONFIGURATION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= cfg_reset();
+      active_q <= cfg_reset();
+      epoch_q  <= 1'b0;
+    end else begin
+      if (write_ok && is_config) begin
+        shadow_q <= cfg_write(shadow_q, word_addr,
+                              merge_strb(cfg_word(shadow_q, word_addr), pwdata_i, pstrb_i));
+      end
+      if (commit) begin
+        active_q <= shadow_q;
+        active_q.cd.bank <= active_q.cd.bank ^ ctrl_bits[CtrlSwap];
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
+
+  // Pending clears once a block of the current epoch reaches the demapper.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (commit) begin
+      pending_q <= 1'b1;
+    end else if (out_epoch_i == epoch_q) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  // CONTROL PULSES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q  <= 1'b0;
+      snapshot_q <= 1'b0;
+    end else begin
+      restart_q  <= write_ok && (word_addr == AddrCtrl) && ctrl_bits[CtrlRelock];
+      snapshot_q <= write_ok && (word_addr == AddrCtrl) && ctrl_bits[CtrlSnapshot];
+    end
+  end
+
+  // INTERRUPTS
+  logic [IRQ_N-1:0] irq_clear;
+
+  assign irq_clear = (write_ok && (word_addr == AddrIrqStatus)) ? IRQ_N'(merge_strb(
+      '0, pwdata_i, pstrb_i
+  )) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_src_i;
+      if (write_ok && (word_addr == AddrIrqEnable)) begin
+        irq_enable_q <= IRQ_N'(merge_strb(32'(irq_enable_q), pwdata_i, pstrb_i));
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // READ DATA
+  // The word is taken in the setup phase so the access phase drives a register;
+  // coefficient reads come from the CD unit's registered read port instead.
+  logic [31:0] status_word;
+  logic [31:0] read_word;
+
+  assign status_word = {27'd0, epoch_q, cd_bank_use_i, active_q.cd.bank, swap_pending, pending_q};
+
+  always_comb begin
+    read_word = '0;
+    if (is_config) begin
+      read_word = cfg_word(shadow_q, word_addr);
+    end else if (is_snap) begin
+      read_word = snap_word(snap_i, word_addr);
+    end else begin
+      unique case (word_addr)
+        AddrId: read_word = ID_VALUE;
+        AddrBuild: read_word = {14'd0, 10'(N), 8'(P)};
+        AddrLatency: read_word = 32'(lat_total(P));
+        AddrStatus: read_word = status_word;
+        AddrIrqStatus: read_word = 32'(irq_status_q);
+        AddrIrqEnable: read_word = 32'(irq_enable_q);
+        default: read_word = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (setup) begin
+      rdata_q <= read_word;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = ready_q;
+  assign pslverr_o = access && error;
+  assign prdata_o = (access && !pwrite_i && !error) ? (is_coef ? coef_rdata_i : rdata_q) : '0;
+
+  // COEFFICIENT PORT
+  assign coef_bank_o = !active_q.cd.bank;
+  assign coef_addr_o = COEF_AW'(word_addr - AddrCoefFirst);
+  assign coef_we_o = write_ok && is_coef;
+  assign coef_wdata_o = coef_t'(merge_strb(coef_rdata_i, pwdata_i, pstrb_i));
+
+  // OUTPUTS
+  assign cfg_o = active_q;
+  assign epoch_o = epoch_q;
+  assign restart_o = restart_q;
+  assign snapshot_o = snapshot_q;
+  assign irq_o = irq_q;
+
+  // ASSERTIONS
+  `SVL_ASSERT(a_access_after_setup, access |-> $past(setup), clk_i, rst_ni)
+  `SVL_ASSERT(a_commit_not_pending, commit |-> !pending_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_coef_write_idle_bank, coef_we_o |-> !swap_pending, clk_i, rst_ni)
+  `SVL_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+
+endmodule
