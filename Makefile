@@ -12,8 +12,15 @@ TESTS :=
 include tools/sim.mk
 include tools/elab.mk
 
-.PHONY: all lint test elab clean
+.PHONY: all ci lint test elab clean
 all: lint test elab
+
+# The CI set: every check must pass, then one closing count of all test results.
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -k test; status=$$?; \
+	  $(PYTHON) dv/check_results.py --summary $(BUILD)/*/*/results.xml; \
+	  exit $$status
 
 # LINT
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
