@@ -48,8 +48,8 @@ package svl_pkg;
   endfunction
 
   function automatic int lat_total(int p);
-    return LAT_FE + LAT_CD + LAT_INTERP + LAT_EB + LAT_EQ + LAT_FOE + LAT_CPR + lat_pilot(p)
-        + LAT_DEMAP;
+    return LAT_FE + LAT_CD + LAT_INTERP + LAT_EB + LAT_EQ + LAT_FOE + LAT_CPR + lat_pilot(p) +
+        LAT_DEMAP;
   endfunction
 
   // SAMPLES
@@ -95,12 +95,12 @@ package svl_pkg;
   typedef struct packed {
     logic      valid;
     logic      epoch;
-    err_mode_e mode;  // error the equalizer wants for this block
+    err_mode_e mode;   // error the equalizer wants for this block
   } sym_side_t;
 
   // CONFIGURATION
   typedef struct packed {
-    logic [3:0][4:0] deskew;  // per lane XI, XQ, YI, YQ, in samples
+    logic [3:0][4:0] deskew;      // per lane XI, XQ, YI, YQ, in samples
     logic            dc_en;
     logic [3:0]      dc_shift;
     logic            agc_en;
@@ -110,7 +110,7 @@ package svl_pkg;
 
   typedef struct packed {
     logic bypass;
-    logic bank;  // coefficient bank for blocks of this epoch
+    logic bank;    // coefficient bank for blocks of this epoch
   } cfg_cd_t;
 
   typedef struct packed {
@@ -125,30 +125,30 @@ package svl_pkg;
     logic        dd_en;
     logic [4:0]  mu_cma_shift;
     logic [4:0]  mu_dd_shift;
-    logic [15:0] cma_x_updates;  // length of the X-only CMA phase
+    logic [15:0] cma_x_updates;   // length of the X-only CMA phase
     logic [15:0] cma_xy_updates;  // length of the joint CMA phase
   } cfg_eq_t;
 
   typedef struct packed {
     logic               en;
-    logic [3:0]         win_log2;  // estimator window, 2**win_log2 blocks
+    logic [3:0]         win_log2;   // estimator window, 2**win_log2 blocks
     logic [3:0]         avg_shift;
     logic [PHASE_W-1:0] dw_manual;  // per-symbol phase step when disabled
   } cfg_foe_t;
 
   typedef struct packed {
     logic       vv_en;
-    logic [4:0] vv_n;  // half window, 2N+1 symbols
+    logic [4:0] vv_n;      // half window, 2N+1 symbols
     logic       dpll_en;
     logic [3:0] kp_shift;  // Kp = 2**-kp_shift
     logic [4:0] ki_shift;  // Ki = 2**-ki_shift
-    logic       l2;  // integral latency L = 2P instead of P
+    logic       l2;        // integral latency L = 2P instead of P
   } cfg_cpr_t;
 
   typedef struct packed {
-    logic [8:0] spacing;  // S, 32..256
+    logic [8:0] spacing;     // S, 32..256
     logic [3:0] lock_count;  // consecutive pilot matches to lock
-    logic [5:0] err_limit;  // pilot errors in 64 that drop lock
+    logic [5:0] err_limit;   // pilot errors in 64 that drop lock
     logic       diff_en;
   } cfg_pilot_t;
 
@@ -175,9 +175,9 @@ package svl_pkg;
   } stat_fe_t;
 
   typedef struct packed {
-    logic                    acq_done;
-    logic                    lock;
-    logic signed [31:0]      freq;  // loop integrator
+    logic               acq_done;
+    logic               lock;
+    logic signed [31:0] freq;      // loop integrator
   } stat_tl_t;
 
   typedef struct packed {
@@ -187,7 +187,7 @@ package svl_pkg;
   } stat_eb_t;
 
   typedef struct packed {
-    logic [2:0]  phase;  // start-up sequence state
+    logic [2:0]  phase;    // start-up sequence state
     logic [15:0] updates;
   } stat_eq_t;
 
@@ -201,14 +201,14 @@ package svl_pkg;
 
   typedef struct packed {
     logic [1:0]       lock;
-    logic [1:0][15:0] err_count;  // pilot errors since restart
+    logic [1:0][15:0] err_count;   // pilot errors since restart
     logic [1:0][15:0] slip_count;
-    logic [1:0][7:0]  offset;  // found pilot position
+    logic [1:0][7:0]  offset;      // found pilot position
   } stat_pilot_t;
 
   typedef struct packed {
     logic [31:0]      drop_count;
-    logic [1:0][15:0] noise;  // sigma^2 per polarization
+    logic [1:0][15:0] noise;       // sigma^2 per polarization
   } stat_demap_t;
 
   typedef struct packed {
