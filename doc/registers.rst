@@ -45,7 +45,9 @@ Coefficient window
 
 Word k of the window (byte address ``0x400 + 4k``, k < N) is coefficient k of
 the inactive bank, real part in bits 31:16 and imaginary part in bits 15:0 (the
-format of ``doc/units/svl_cd.rst``). Reads return the inactive bank. N is 128
+format of ``doc/units/svl_cd.rst``). Reads return the inactive bank. A read of
+an index at or above N returns zero without an error, and a write there is
+refused with ``pslverr_o``. N is 128
 in the small build and 256 in the large build. Both banks are zero after reset.
 The CD unit starts in bypass, which needs no coefficients.
 

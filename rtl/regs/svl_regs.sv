@@ -309,7 +309,7 @@ module svl_regs
   assign is_coef = is_coef_window && (word_addr - AddrCoefFirst < word_addr_t'(N));
   assign is_read_only = is_snap || (word_addr == AddrId) || (word_addr == AddrBuild)
       || (word_addr == AddrLatency) || (word_addr == AddrStatus);
-  assign is_known = is_config || is_snap || is_coef || is_read_only || (word_addr == AddrCtrl)
+  assign is_known = is_config || is_snap || is_coef_window || is_read_only || (word_addr == AddrCtrl)
       || (word_addr == AddrIrqStatus) || (word_addr == AddrIrqEnable);
 
   // STATE
@@ -346,7 +346,7 @@ module svl_regs
     end else if (pwrite_i) begin
       if (is_read_only) begin
         error = 1'b1;
-      end else if (is_coef && swap_pending) begin
+      end else if (is_coef_window && (!is_coef || swap_pending)) begin
         error = 1'b1;
       end else if ((word_addr == AddrCtrl) && ctrl_bits[CtrlCommit] && pending_q) begin
         error = 1'b1;
@@ -464,7 +464,7 @@ module svl_regs
 
   assign pready_o = ready_q;
   assign pslverr_o = access && error;
-  assign prdata_o = (access && !pwrite_i && !error) ? (is_coef ? coef_rdata_i : rdata_q) : '0;
+  assign prdata_o = (access && !pwrite_i && !error) ? (is_coef_window ? coef_rdata_i : rdata_q) : '0;
 
   // COEFFICIENT PORT
   assign coef_bank_o = !active_q.cd.bank;
