@@ -302,11 +302,12 @@ acquisition on, estimator on, V&V off and the DPLL on.
    * - field
      - reset value
    * - FE_CTRL
-     - DC_EN 1, DC_SHIFT 8, AGC_EN 1, AGC_SHIFT 4
+     - DC_EN 1, DC_SHIFT 4, AGC_EN 1, AGC_SHIFT 4
    * - FE_AGC_TARGET
      - 32768
    * - TL_CTRL
-     - ACQ_EN 1, ACQ_LOG2 6, KP_SHIFT 8, KI_SHIFT 16
+     - ACQ_EN 1, ACQ_LOG2 7, KP_SHIFT 7 (small) or 10 (large), KI_SHIFT 5 (small) or 8
+       (large)
    * - EQ_CTRL
      - FREEZE 0, DD_EN 1, MU_CMA_SHIFT 12, MU_DD_SHIFT 12
    * - EQ_CMA_LEN

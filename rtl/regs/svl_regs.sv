@@ -41,6 +41,8 @@ module svl_regs
   localparam int N = frame_len(P);
   localparam logic [31:0] ID_VALUE = 32'h5356_4C01;
   localparam logic [3:0] KP_RESET = (P == 32) ? 4'd5 : 4'd6;
+  localparam logic [4:0] TL_KP_RESET = (P == 32) ? 5'd7 : 5'd10;
+  localparam logic [4:0] TL_KI_RESET = (P == 32) ? 5'd5 : 5'd8;
 
   // ADDRESS MAP
   localparam int unsigned WordW = APB_AW - 2;
@@ -81,15 +83,15 @@ module svl_regs
     cfg = '0;
     cfg.mod = MOD_QPSK;
     cfg.fe.dc_en = 1'b1;
-    cfg.fe.dc_shift = 4'd8;
+    cfg.fe.dc_shift = 4'd4;
     cfg.fe.agc_en = 1'b1;
     cfg.fe.agc_shift = 4'd4;
     cfg.fe.agc_target = 16'd32768;
     cfg.cd.bypass = 1'b1;
     cfg.tl.acq_en = 1'b1;
-    cfg.tl.acq_log2 = 4'd6;
-    cfg.tl.kp_shift = 5'd8;
-    cfg.tl.ki_shift = 5'd16;
+    cfg.tl.acq_log2 = 4'd7;
+    cfg.tl.kp_shift = TL_KP_RESET;
+    cfg.tl.ki_shift = TL_KI_RESET;
     cfg.eq.dd_en = 1'b1;
     cfg.eq.mu_cma_shift = 5'd12;
     cfg.eq.mu_dd_shift = 5'd12;
