@@ -6,3 +6,7 @@ lint_off -rule SYNCASYNCNET
 
 // APB4 protection attributes carry no meaning for this block (doc/registers.rst).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/svl_regs.sv" -match "*pprot_i*"
+
+// The delay line without reset keeps the reset port so both variants share one
+// port list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*rst_ni*"

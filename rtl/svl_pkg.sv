@@ -16,7 +16,6 @@ package svl_pkg;
   localparam int APB_DW = 32;
   localparam int COEF_AW = 8;  // CD coefficient index, N <= 256
   localparam int FILL_W = 10;  // EB fill, 4P - 1 <= 383
-  localparam int CENTROID_W = 16;
 
   // FRAME AND FILTER CONSTANTS
   localparam int OVERLAP = 64;  // CD overlap-save history
@@ -96,6 +95,7 @@ package svl_pkg;
     logic      valid;
     logic      epoch;
     err_mode_e mode;   // error the equalizer wants for this block
+    logic      usable; // equalizer past its X-only phase
   } sym_side_t;
 
   // CONFIGURATION
