@@ -19,7 +19,8 @@ all: lint test elab
 ci:
 	$(MAKE) lint elab
 	$(MAKE) -k test; status=$$?; \
-	  $(PYTHON) dv/check_results.py --summary $(BUILD)/*/*/results.xml; \
+	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/poppy/%/results.xml) \
+	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
 
 # LINT
@@ -38,13 +39,31 @@ lint-slang-%:
 	@echo "slang P=$*: clean"
 
 # TEST
-sim-verilator-%:
-	@mkdir -p $(BUILD)/verilator/$*
-	$(PYTHON) dv/run_verilator.py --top $($*_TOP) --module $($*_MODULE) \
-	  --filelist $(or $($*_FILELIST),$(FILELIST)) --build $(BUILD)/verilator/$* \
-	  $(addprefix --param ,$($*_PARAMS)) > $(BUILD)/verilator/$*/sim.log 2>&1 || \
-	  (tail -40 $(BUILD)/verilator/$*/sim.log; exit 1)
-	@$(PYTHON) dv/check_results.py $(BUILD)/verilator/$*/results.xml
+# Tests with the same top and parameters share one Verilator build.
+vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
+
+define verilator_build
+$(BUILD)/verilator/$(call vkey,$(1))/.built:
+	@mkdir -p $$(@D)
+	$(PYTHON) dv/run_verilator.py build --top $($(1)_TOP) --build $$(@D) \
+	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
+	  > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+	@touch $$@
+endef
+
+define verilator_test
+sim-verilator-$(1): $(BUILD)/verilator/$(call vkey,$(1))/.built
+	@rm -f $(BUILD)/verilator/$(1)/results.xml
+	$(PYTHON) dv/run_verilator.py test --top $($(1)_TOP) --module $($(1)_MODULE) \
+	  --build $(BUILD)/verilator/$(call vkey,$(1)) --testdir $(BUILD)/verilator/$(1) \
+	  --seed $(SEED) > $(BUILD)/verilator/$(1).log 2>&1 || \
+	  (tail -40 $(BUILD)/verilator/$(1).log; exit 1)
+	@$(PYTHON) dv/check_results.py $(BUILD)/verilator/$(1)/results.xml
+endef
+
+$(foreach t,$(TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
+  $(eval vbuilt_$(call vkey,$(t)) := 1)$(eval $(call verilator_build,$(t)))))
+$(foreach t,$(TESTS),$(eval $(call verilator_test,$(t))))
 
 test-%: sim-poppy-% sim-verilator-%
 	@true

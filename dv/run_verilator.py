@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run one cocotb test module on Verilator."""
+"""Build a design on Verilator once, or run one cocotb test module on a build."""
 import argparse
 import os
 import sys
@@ -9,30 +9,36 @@ from cocotb_tools.runner import get_runner
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["build", "test"])
     parser.add_argument("--top", required=True)
-    parser.add_argument("--module", required=True)
-    parser.add_argument("--filelist", required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--filelist")
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--testcase", default=None)
+    parser.add_argument("--module")
+    parser.add_argument("--testdir")
+    parser.add_argument("--seed", default="1")
     args = parser.parse_args()
 
     sys.path[:0] = [os.path.abspath("dv"), os.path.abspath("dv/tests")]
-    params = dict(p.split("=", 1) for p in args.param)
-    build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
-                  "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",
-                  "--x-initial", "unique", "-j", "0"]
-    if args.coverage:
-        build_args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
-    runner.build(hdl_toplevel=args.top, parameters=params, build_dir=args.build,
-                 build_args=build_args, timescale=("1ns", "1ps"), cwd=os.getcwd())
-    runner.test(hdl_toplevel=args.top, hdl_toplevel_lang="verilog", test_module=args.module, build_dir=args.build,
-                test_dir=args.build,
-                results_xml=os.path.abspath(os.path.join(args.build, "results.xml")),
-                testcase=args.testcase,
-                plusargs=["+verilator+rand+reset+2"])
+    if args.mode == "build":
+        params = dict(p.split("=", 1) for p in args.param)
+        build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
+                      "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",
+                      "--x-initial", "unique", "-j", "0"]
+        if args.coverage:
+            build_args += ["--coverage-line", "--coverage-user"]
+        runner.build(hdl_toplevel=args.top, parameters=params, build_dir=args.build,
+                     build_args=build_args, timescale=("1ns", "1ps"), cwd=os.getcwd())
+        return 0
+
+    os.makedirs(args.testdir, exist_ok=True)
+    runner.test(hdl_toplevel=args.top, hdl_toplevel_lang="verilog",
+                test_module=args.module, build_dir=args.build,
+                test_dir=os.path.abspath(args.testdir),
+                results_xml=os.path.abspath(os.path.join(args.testdir, "results.xml")),
+                seed=args.seed, plusargs=["+verilator+rand+reset+2"])
     return 0
 
 
