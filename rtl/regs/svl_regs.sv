@@ -282,7 +282,6 @@ module svl_regs
 
   // APB PHASES
   logic       ready_q;
-  logic       setup;
   logic       access;
   word_addr_t word_addr;
   logic       is_config;
@@ -292,7 +291,6 @@ module svl_regs
   logic       is_known;
   logic       is_read_only;
 
-  assign setup = psel_i && !penable_i && ready_q;
   assign access = psel_i && penable_i && ready_q;
   assign word_addr = paddr_i[APB_AW-1:2];
 
@@ -422,8 +420,9 @@ module svl_regs
   end
 
   // READ DATA
-  // The word is taken in the setup phase so the access phase drives a register;
-  // coefficient reads come from the CD unit's registered read port instead.
+  // The word is taken in the setup phase, and again in any access cycle that
+  // waits for pready_o after reset, so the completing cycle drives a register.
+  // Coefficient reads come from the CD unit's registered read port instead.
   logic [31:0] status_word;
   logic [31:0] read_word;
 
@@ -451,7 +450,7 @@ module svl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q <= '0;
-    end else if (setup) begin
+    end else if (psel_i && !access) begin
       rdata_q <= read_word;
     end
   end
@@ -482,7 +481,7 @@ module svl_regs
   assign irq_o = irq_q;
 
   // ASSERTIONS
-  `SVL_ASSERT(a_access_after_setup, access |-> $past(setup), clk_i, rst_ni)
+  `SVL_ASSERT(a_access_after_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `SVL_ASSERT(a_commit_not_pending, commit |-> !pending_q, clk_i, rst_ni)
   `SVL_ASSERT(a_coef_write_idle_bank, coef_we_o |-> !swap_pending, clk_i, rst_ni)
   `SVL_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
