@@ -1,0 +1,257 @@
+import cocotb
+import numpy as np
+
+from tb.bus import pack_cplx, pack_struct, pkg_structs, run_cycles, start_clock_reset, unpack, unpack_cplx, \
+    unpack_struct
+
+SYM_W = 12
+SEEDS = (0x1FF, 0x130)
+STRUCTS = pkg_structs()
+
+
+def lat_pilot(p):
+    return -(-256 // p) + 4
+
+
+def lock_bound(lock_count):
+    """Pilots allowed until lock: twice the undisturbed stage one plus stage two."""
+    length = max(lock_count, 1)
+    return 2 * ((10 + length) + (5 + max(length, 6)))
+
+
+# TRANSMITTER
+def prbs(seed, count):
+    bits = [(seed >> i) & 1 for i in range(9)]
+    while len(bits) < count:
+        bits.append(bits[-4] ^ bits[-9])
+    return np.array(bits[:count], dtype=np.int64)
+
+
+def transmit(rng, count, spacing, start, content="pilots"):
+    """Bits and pilot mask of both tributaries for symbols start .. start + count - 1.
+
+    content "pilots" is the normal stream, "data" random bits without pilots and "constant"
+    one repeated symbol.
+    """
+    index = start + np.arange(count)
+    pilot = index % spacing == 0
+    bits = rng.integers(0, 2, (2, count, 2))
+    if content == "constant":
+        bits[:] = 0
+    if content != "pilots":
+        return bits, np.zeros(count, dtype=bool)
+    for trib in range(2):
+        sequence = prbs(SEEDS[trib], 511)
+        pilot_number = index[pilot] // spacing
+        bits[trib, pilot, 0] = sequence[(2 * pilot_number) % 511]
+        bits[trib, pilot, 1] = sequence[(2 * pilot_number + 1) % 511]
+    return bits, pilot
+
+
+def channel(rng, bits, rotations, swap, slip_at, noise):
+    """Received symbols of both inputs: tributary swap, quadrant rotation, uniform noise."""
+    count = bits.shape[1]
+    received = []
+    for pol in range(2):
+        trib = 1 - pol if swap else pol
+        re = 512 * (1 - 2 * bits[trib, :, 0]) + rng.integers(-noise, noise + 1, count)
+        im = 512 * (1 - 2 * bits[trib, :, 1]) + rng.integers(-noise, noise + 1, count)
+        quarter = np.full(count, rotations[pol])
+        if slip_at is not None:
+            quarter[slip_at:] += 1
+        for _ in range(3):
+            turn = quarter > 0
+            re[turn], im[turn] = -im[turn], re[turn]
+            quarter[turn] -= 1
+        received.append((np.clip(re, -2048, 2047), np.clip(im, -2048, 2047)))
+    return received
+
+
+def idle_cycles(rng, cycles, p):
+    """Single idle cycles, at least 2P cycles apart."""
+    idle = np.zeros(cycles, dtype=bool)
+    t = int(rng.integers(2 * p, 4 * p))
+    while t < cycles:
+        idle[t] = True
+        t += int(rng.integers(2 * p + 1, 4 * p))
+    return idle
+
+
+# RUN
+async def run(dut, spacing, start, rotations, swap, blocks, seed, lock_count=8, err_limit=4, slip_block=None,
+              content="pilots", restart_block=None, cfg_spacing=None):
+    p = len(dut.flag_x_o)
+    lat = lat_pilot(p)
+    rng = np.random.default_rng(seed)
+    bits, pilot = transmit(rng, blocks * p, spacing, start, content)
+    slip_at = None if slip_block is None else slip_block * p + p // 2
+    received = channel(rng, bits, rotations, swap, slip_at, 100)
+
+    side_w = len(dut.side_i)
+    cfg = pack_struct(STRUCTS["cfg_pilot_t"], spacing=cfg_spacing or spacing, lock_count=lock_count,
+                      err_limit=err_limit)
+    idle = idle_cycles(rng, blocks + blocks // p + 9, p)
+    stimulus = []
+    block_of_cycle = []
+    block = 0
+    for t in range(len(idle)):
+        values = {"cfg_i": cfg, "restart_i": 0, "x_i": 0, "y_i": 0}
+        if block == restart_block and not any(v.get("restart_i") for v in stimulus):
+            values["restart_i"] = 1
+            values["side_i"] = 0
+            block_of_cycle.append(None)
+        elif idle[t] or block >= blocks:
+            values["side_i"] = 0
+            block_of_cycle.append(None)
+        else:
+            span = slice(block * p, (block + 1) * p)
+            values["x_i"] = pack_cplx(received[0][0][span], received[0][1][span], SYM_W)
+            values["y_i"] = pack_cplx(received[1][0][span], received[1][1][span], SYM_W)
+            values["side_i"] = 1 << (side_w - 1)
+            block_of_cycle.append(block)
+            block += 1
+        stimulus.append(values)
+    stimulus += [{"side_i": 0}] * (lat + 2)
+    block_of_cycle += [None] * (lat + 2)
+    assert block == blocks
+
+    for name, value in stimulus[0].items():
+        getattr(dut, name).value = 0 if name == "side_i" else value
+    await start_clock_reset(dut)
+    records = await run_cycles(dut, stimulus, ["x_o", "y_o", "flag_x_o", "flag_y_o", "side_o", "stat_o"])
+
+    # Output blocks in order, checked for latency on the way.
+    out = []
+    for t, rec in enumerate(records):
+        source = block_of_cycle[t - lat] if t >= lat else None
+        valid = (rec["side_o"] >> 1) & 1
+        assert valid == (source is not None), f"cycle {t}: valid {valid}, input block {source}"
+        if source is None:
+            assert rec["flag_x_o"] == 0 and rec["flag_y_o"] == 0, f"cycle {t}: flags on an idle cycle"
+            continue
+        assert source == len(out)
+        out.append(rec)
+    return p, bits, pilot, out, records[-1]["stat_o"]
+
+
+def first_flag(out, port):
+    return next((b for b, rec in enumerate(out) if rec[port]), None)
+
+
+def check_locked(p, bits, pilot, out, first, last):
+    """From block first to last: flags on the transmitted pilots and decisions equal to the bits."""
+    for b in range(first, last):
+        span = slice(b * p, (b + 1) * p)
+        for trib, (data, flags) in enumerate((("x_o", "flag_x_o"), ("y_o", "flag_y_o"))):
+            re, im = unpack_cplx(out[b][data], SYM_W, p)
+            got_flags = unpack(out[b][flags], 1, p, signed=False).astype(bool)
+            assert np.array_equal(got_flags, pilot[span]), \
+                f"block {b} output {trib}: flags {np.flatnonzero(got_flags)}, pilots {np.flatnonzero(pilot[span])}"
+            decided = np.stack([(re < 0), (im < 0)], axis=1).astype(np.int64)
+            wrong = np.flatnonzero(np.any(decided != bits[trib, span], axis=1))
+            assert wrong.size == 0, f"block {b} output {trib}: decisions differ from tributary {trib} at {wrong}"
+
+
+def check_stat(stat, spacing, start, p):
+    fields = unpack_struct(STRUCTS["stat_pilot_t"], stat)
+    assert fields["lock"] == 3, f"lock bits {fields['lock']}"
+    offset = (-start) % spacing
+    assert fields["offset"] == offset | (offset << 8), f"offsets {fields['offset']:#06x}, expected {offset}"
+    return fields
+
+
+def lock_block(out, lock_count, spacing, p):
+    bx, by = first_flag(out, "flag_x_o"), first_flag(out, "flag_y_o")
+    assert bx is not None and by is not None, "no lock"
+    locked = max(bx, by)
+    bound = lock_bound(lock_count) * spacing // p + 1
+    assert locked <= bound, f"lock at block {locked}, bound {bound}"
+    return locked
+
+
+@cocotb.test()
+async def test_grid_and_quadrant(dut):
+    """Different quadrant on each polarization, grid offset not on a block boundary.
+
+    The run holds more than one 64-pilot error window after lock.
+    """
+    p = len(dut.flag_x_o)
+    spacing, start = 64, 17
+    blocks = (lock_bound(8) + 70) * spacing // p
+    p, bits, pilot, out, stat = await run(dut, spacing, start, (1, 3), False, blocks, 1)
+    locked = lock_block(out, 8, spacing, p)
+    check_locked(p, bits, pilot, out, locked, blocks)
+    check_stat(stat, spacing, start, p)
+
+
+@cocotb.test()
+async def test_swapped_tributaries(dut):
+    """The equalizer delivered Y on output X: the unit must exchange them at unchanged latency."""
+    p = len(dut.flag_x_o)
+    spacing, start = 100, 211
+    blocks = lock_bound(6) * spacing // p + 40
+    p, bits, pilot, out, stat = await run(dut, spacing, start, (2, 0), True, blocks, 2, lock_count=6)
+    locked = lock_block(out, 6, spacing, p)
+    check_locked(p, bits, pilot, out, locked, blocks)
+    check_stat(stat, spacing, start, p)
+
+
+@cocotb.test()
+async def test_relock_after_slip(dut):
+    """A quadrant slip on both polarizations: lock drops on pilot errors and returns with the new quadrant."""
+    p = len(dut.flag_x_o)
+    spacing, start = 32, 5
+    locked_by = lock_bound(8) * spacing // p + 1
+    slip_block = locked_by + 20
+    relock = lock_bound(8) * spacing // p + 1
+    blocks = slip_block + relock + 30
+    p, bits, pilot, out, stat = await run(dut, spacing, start, (0, 1), False, blocks, 3, err_limit=3,
+                                          slip_block=slip_block)
+    locked = lock_block(out, 8, spacing, p)
+    check_locked(p, bits, pilot, out, locked, slip_block)
+    check_locked(p, bits, pilot, out, slip_block + relock, blocks)
+    fields = check_stat(stat, spacing, start, p)
+    assert fields["err_count"] != 0, "the slip left no pilot error"
+
+
+async def expect_no_lock(dut, content, seed):
+    p = len(dut.flag_x_o)
+    spacing = 64
+    blocks = lock_bound(8) * spacing // p + 20
+    p, bits, pilot, out, stat = await run(dut, spacing, 0, (0, 0), False, blocks, seed, content=content)
+    assert first_flag(out, "flag_x_o") is None and first_flag(out, "flag_y_o") is None, f"{content}: flags"
+    fields = unpack_struct(STRUCTS["stat_pilot_t"], stat)
+    assert fields["lock"] == 0, f"{content}: lock bits {fields['lock']}"
+
+
+@cocotb.test()
+async def test_no_lock_on_data(dut):
+    """Random data without pilots must never raise a flag."""
+    await expect_no_lock(dut, "data", 4)
+
+
+@cocotb.test()
+async def test_no_lock_on_constant(dut):
+    """One repeated symbol satisfies every parity check but must not lock on the all-zero PRBS state."""
+    await expect_no_lock(dut, "constant", 5)
+
+
+@cocotb.test()
+async def test_restart_on_idle(dut):
+    """A restart on an idle cycle drops lock at once; the grid is found again from the new origin.
+
+    The spacing register holds 20, which the unit clamps to the minimum of 32.
+    """
+    p = len(dut.flag_x_o)
+    spacing, start = 32, 9
+    interval = lock_bound(8) * spacing // p + 1
+    restart_block = interval + 10
+    blocks = restart_block + interval + 20
+    p, bits, pilot, out, stat = await run(dut, spacing, start, (3, 2), False, blocks, 6, restart_block=restart_block,
+                                          cfg_spacing=20)
+    locked = lock_block(out, 8, spacing, p)
+    check_locked(p, bits, pilot, out, locked, restart_block)
+    assert not out[restart_block]["flag_x_o"] and not out[restart_block]["flag_y_o"], "flags right after restart"
+    relock = lock_block(out[restart_block:], 8, spacing, p) + restart_block
+    check_locked(p, bits, pilot, out, relock, blocks)
+    check_stat(stat, spacing, start + restart_block * p, p)

@@ -1,0 +1,218 @@
+// Decision-error power average and its reciprocal for one polarization.
+module svl_demap_noise
+  import svl_pkg::*;
+#(
+    localparam int LANES   = 32,
+    localparam int RECIP_W = 10,
+    localparam int EXP_W   = 5
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  sym_t [  LANES-1:0] sym_i,
+    input  logic               valid_i,
+    input  logic               restart_i,
+    input  logic [        3:0] shift_i,
+    output logic [RECIP_W-1:0] recip_o,    // table value for the block on sym_i
+    output logic [  EXP_W-1:0] exp_o,
+    output logic [       15:0] noise_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int ERR_W = SYM_W + 1;
+  localparam int POW_W = 23;
+  localparam int PART_W = POW_W + 2;
+  localparam int NOISE_W = 31;  // 8 fraction bits
+  localparam int FRAC = 8;
+  localparam int GROUP = 4;
+  localparam int GROUPS = LANES / GROUP;
+  localparam logic [NOISE_W-1:0] NOISE_START = NOISE_W'(1) << 23;
+  localparam logic [RECIP_W-1:0] RECIP_START = 10'd1016;
+  localparam logic [EXP_W-1:0] EXP_START = 5'd23;
+
+  // RECIPROCAL TABLE
+  // R[m] = round(131072 / (129 + 2m)), the reciprocal of 1 + (m + 0.5) / 64 scaled by 2^10.
+  localparam logic [63:0][RECIP_W-1:0] RECIP = {
+    10'd514,
+    10'd518,
+    10'd522,
+    10'd526,
+    10'd531,
+    10'd535,
+    10'd539,
+    10'd544,
+    10'd548,
+    10'd553,
+    10'd558,
+    10'd563,
+    10'd567,
+    10'd572,
+    10'd577,
+    10'd583,
+    10'd588,
+    10'd593,
+    10'd599,
+    10'd604,
+    10'd610,
+    10'd615,
+    10'd621,
+    10'd627,
+    10'd633,
+    10'd639,
+    10'd646,
+    10'd652,
+    10'd659,
+    10'd665,
+    10'd672,
+    10'd679,
+    10'd686,
+    10'd694,
+    10'd701,
+    10'd708,
+    10'd716,
+    10'd724,
+    10'd732,
+    10'd741,
+    10'd749,
+    10'd758,
+    10'd767,
+    10'd776,
+    10'd785,
+    10'd794,
+    10'd804,
+    10'd814,
+    10'd824,
+    10'd835,
+    10'd846,
+    10'd857,
+    10'd868,
+    10'd880,
+    10'd892,
+    10'd904,
+    10'd917,
+    10'd930,
+    10'd943,
+    10'd957,
+    10'd971,
+    10'd986,
+    10'd1001,
+    10'd1016
+  };
+
+  // PIPELINE CONTROL
+  logic       full_a_q;
+  logic       full_b_q;
+  logic       full_c_q;
+  logic [3:0] shift_a_q;
+  logic [3:0] shift_b_q;
+  logic [3:0] shift_c_q;
+
+  // ERROR POWER
+  logic [LANES-1:0][POW_W-1:0] power_d, power_q;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [ERR_W-1:0] err_re;
+      logic signed [ERR_W-1:0] err_im;
+      err_re = ERR_W'(sym_i[k].re) - (sym_i[k].re[SYM_W-1] ? -ERR_W'(SYM_ONE) : ERR_W'(SYM_ONE));
+      err_im = ERR_W'(sym_i[k].im) - (sym_i[k].im[SYM_W-1] ? -ERR_W'(SYM_ONE) : ERR_W'(SYM_ONE));
+      power_d[k] = POW_W'(err_re * err_re) + POW_W'(err_im * err_im);
+    end
+  end
+
+  // BLOCK SUM
+  logic [GROUPS-1:0][PART_W-1:0] part_d, part_q;
+  logic [POW_W-1:0] mean_d, mean_q;
+
+  always_comb begin
+    logic [PART_W+2:0] total;
+    total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      part_d[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        part_d[g] = part_d[g] + PART_W'(power_q[g*GROUP+i]);
+      end
+      total = total + (PART_W + 3)'(part_q[g]);
+    end
+    mean_d = POW_W'(total >> $clog2(LANES));
+  end
+
+  // LEAKY AVERAGE
+  logic [NOISE_W-1:0] noise_d, noise_q;
+  logic signed [NOISE_W:0] delta;
+
+  always_comb begin
+    delta   = $signed({1'b0, mean_q, FRAC'(0)}) - $signed({1'b0, noise_q});
+    noise_d = NOISE_W'($signed({1'b0, noise_q}) + (delta >>> shift_c_q));
+  end
+
+  // NORMALIZE AND TABLE
+  logic [EXP_W-1:0] exp_d, exp_q;
+  logic [RECIP_W-1:0] recip_d, recip_q;
+
+  always_comb begin
+    logic [5:0] mantissa;
+    exp_d = '0;
+    for (int i = 0; i < NOISE_W; i++) begin
+      if (noise_q[i]) begin
+        exp_d = EXP_W'(i);
+      end
+    end
+    mantissa = 6'((noise_q << (EXP_W'(NOISE_W - 1) - exp_d)) >> (NOISE_W - 7));
+    recip_d  = RECIP[mantissa];
+  end
+
+  // VALID-STEPPED PIPELINE
+  // Every stage moves only with a valid block, so the reciprocal used by block b always comes
+  // from the average after block b-5 whatever idle cycles lie between.
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      power_q <= power_d;
+      part_q  <= part_d;
+      mean_q  <= mean_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_a_q <= 1'b0;
+      full_b_q <= 1'b0;
+      full_c_q <= 1'b0;
+      shift_a_q <= '0;
+      shift_b_q <= '0;
+      shift_c_q <= '0;
+      noise_q <= NOISE_START;
+      recip_q <= RECIP_START;
+      exp_q <= EXP_START;
+    end else if (restart_i) begin
+      full_a_q <= valid_i;
+      full_b_q <= 1'b0;
+      full_c_q <= 1'b0;
+      shift_a_q <= shift_i;
+      noise_q <= NOISE_START;
+      recip_q <= RECIP_START;
+      exp_q <= EXP_START;
+    end else if (valid_i) begin
+      full_a_q  <= 1'b1;
+      full_b_q  <= full_a_q;
+      full_c_q  <= full_b_q;
+      shift_a_q <= shift_i;
+      shift_b_q <= shift_a_q;
+      shift_c_q <= shift_b_q;
+      if (full_c_q) begin
+        noise_q <= noise_d;
+      end
+      recip_q <= recip_d;
+      exp_q   <= exp_d;
+    end
+  end
+
+  assign recip_o = restart_i ? RECIP_START : recip_q;
+  assign exp_o   = restart_i ? EXP_START : exp_q;
+  assign noise_o = (noise_q >> 12) > NOISE_W'(16'hFFFF) ? 16'hFFFF : 16'(noise_q >> 12);
+
+  `SVL_ASSERT(a_recip_range, recip_q >= 10'd514 && recip_q <= 10'd1016, clk_i, rst_ni)
+  `SVL_ASSERT(a_fill_order, (!full_c_q || full_b_q) && (!full_b_q || full_a_q), clk_i, rst_ni)
+
+endmodule

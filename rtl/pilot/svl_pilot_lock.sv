@@ -1,0 +1,254 @@
+// Pilot stage two and lock tracking for one polarization.
+module svl_pilot_lock
+  import svl_pkg::*;
+#(
+    parameter int P = 32,
+    localparam int SLOTS = (P + PILOT_MIN - 1) / PILOT_MIN,
+    localparam int POS_W = $clog2(PILOT_MAX + 1),
+    localparam int OFF_W = $clog2(PILOT_MAX)
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic [    P-1:0][1:0] quad_i,        // received quadrant per lane
+    input  logic [POS_W-1:0]      pos_i,
+    input  logic [POS_W-1:0]      spacing_i,
+    input  logic [      3:0]      lock_len_i,
+    input  logic [      5:0]      err_limit_i,
+    input  logic                  valid_i,
+    input  logic                  restart_i,
+    input  logic                  found_i,
+    input  logic [OFF_W-1:0]      found_off_i,
+    output logic                  lock_o,
+    output logic [      1:0]      rot_o,
+    output logic [OFF_W-1:0]      off_o,
+    output logic [POS_W-1:0]      first_lane_o,  // lane of the first pilot in this block
+    output logic [      8:0]      prbs_o,        // PRBS bits of the latest pilot, bit 0 oldest
+    output logic [     15:0]      err_count_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int FILL = 5;
+  localparam int CHECKS_MIN = 6;
+  localparam int LANE_W = $clog2(P);
+  localparam int IDX_W = POS_W + 2;
+
+  typedef enum logic [1:0] {
+    ST_SEARCH = 2'd0,
+    ST_VERIFY = 2'd1,
+    ST_LOCK   = 2'd2
+  } state_e;
+
+  state_e state_d, state_q;
+  logic [OFF_W-1:0] off_d, off_q;
+  logic [FILL-1:0][1:0] quad_hist_d, quad_hist_q;
+  logic [2:0] fill_d, fill_q;
+  logic [3:0] alive_d, alive_q;
+  logic [3:0] checks_d, checks_q;
+  logic [1:0] rot_d, rot_q;
+  logic [8:0] prbs_d, prbs_q;
+  logic [5:0] window_count_d, window_count_q;
+  logic [6:0] window_errors_d, window_errors_q;
+  logic [15:0] err_count_d, err_count_q;
+  logic [POS_W-1:0] first_lane_d, first_lane_q;
+
+  function automatic logic bit0(logic [1:0] quad);
+    return quad[1] ^ quad[0];
+  endfunction
+
+  // STATE MACHINE
+  always_comb begin
+    logic [IDX_W-1:0] first_lane;
+    logic [IDX_W-1:0] lane;
+    logic [      1:0] quad;
+    logic [      3:0] checks_min;
+    logic [      1:0] errors;
+    logic [      1:0] u0;
+    logic [      1:0] u1;
+    logic [      1:0] u2;
+    logic [      1:0] u3;
+    logic [      1:0] u4;
+    logic             u5_b1;
+    logic             expect0;
+    logic             expect1;
+    logic             hit;
+    logic             checked;
+
+    lane = '0;
+    quad = '0;
+    u0 = '0;
+    u1 = '0;
+    u2 = '0;
+    u3 = '0;
+    u4 = '0;
+    u5_b1 = 1'b0;
+    expect0 = 1'b0;
+    expect1 = 1'b0;
+    hit = 1'b0;
+    checked = 1'b0;
+    state_d = state_q;
+    off_d = off_q;
+    quad_hist_d = quad_hist_q;
+    fill_d = fill_q;
+    alive_d = alive_q;
+    checks_d = checks_q;
+    rot_d = rot_q;
+    prbs_d = prbs_q;
+    window_count_d = window_count_q;
+    window_errors_d = window_errors_q;
+    err_count_d = err_count_q;
+    errors = '0;
+    checks_min = (lock_len_i > 4'(CHECKS_MIN)) ? lock_len_i : 4'(CHECKS_MIN);
+
+    if (restart_i) begin
+      state_d = ST_SEARCH;
+      off_d = '0;
+      err_count_d = '0;
+    end else if (valid_i && state_q == ST_SEARCH && found_i) begin
+      state_d = ST_VERIFY;
+      off_d = found_off_i;
+      fill_d = '0;
+      alive_d = '1;
+      checks_d = '0;
+    end
+
+    first_lane = IDX_W'(off_d) - IDX_W'(pos_i);
+    if (IDX_W'(off_d) < IDX_W'(pos_i)) begin
+      first_lane = first_lane + IDX_W'(spacing_i);
+    end
+    first_lane_d = POS_W'(first_lane);
+
+    if (valid_i) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        lane = first_lane + IDX_W'(j) * IDX_W'(spacing_i);
+        quad = (lane < IDX_W'(P)) ? quad_i[LANE_W'(lane)] : 2'd0;
+        if (lane < IDX_W'(P)) begin
+          unique case (state_d)
+            ST_VERIFY: begin
+              checked = fill_d == 3'(FILL);
+              if (!checked) begin
+                fill_d = fill_d + 1'b1;
+              end else begin
+                for (int r = 0; r < 4; r++) begin
+                  u0 = quad - 2'(r);
+                  u2 = quad_hist_d[1] - 2'(r);
+                  u4 = quad_hist_d[3] - 2'(r);
+                  u5_b1 = 1'((quad_hist_d[4] - 2'(r)) >> 1);
+                  if (bit0(u0) != (bit0(u2) ^ u5_b1) || u0[1] != (u2[1] ^ bit0(u4))) begin
+                    alive_d[r] = 1'b0;
+                  end
+                end
+                checks_d = (checks_d == '1) ? checks_d : checks_d + 1'b1;
+              end
+              quad_hist_d = {quad_hist_d[FILL-2:0], quad};
+              if (checked) begin
+                if (alive_d == '0) begin
+                  state_d = ST_SEARCH;
+                end else if (checks_d >= checks_min && $onehot(alive_d)) begin
+                  state_d = ST_LOCK;
+                  rot_d   = '0;
+                  for (int r = 0; r < 4; r++) begin
+                    if (alive_d[r]) begin
+                      rot_d = 2'(r);
+                    end
+                  end
+                  u0 = quad_hist_d[0] - rot_d;
+                  u1 = quad_hist_d[1] - rot_d;
+                  u2 = quad_hist_d[2] - rot_d;
+                  u3 = quad_hist_d[3] - rot_d;
+                  u4 = quad_hist_d[4] - rot_d;
+                  prbs_d = {
+                    u0[1], bit0(u0), u1[1], bit0(u1), u2[1], bit0(u2), u3[1], bit0(u3), u4[1]
+                  };
+                  window_count_d = '0;
+                  window_errors_d = '0;
+                  // The all-zero state is a fixed point of the PRBS and would hold lock on
+                  // a constant input, so it is rejected.
+                  if (prbs_d == '0) begin
+                    state_d = ST_SEARCH;
+                  end
+                end else if (checks_d == '1) begin
+                  state_d = ST_SEARCH;
+                end
+              end
+            end
+            ST_LOCK: begin
+              expect0 = prbs_d[5] ^ prbs_d[0];
+              expect1 = prbs_d[6] ^ prbs_d[1];
+              prbs_d = {expect1, expect0, prbs_d[8:2]};
+              u0 = quad - rot_d;
+              hit = (bit0(u0) != expect0) || (u0[1] != expect1);
+              errors = errors + 2'(hit);
+              window_errors_d = window_errors_d + 7'(hit);
+              if (window_errors_d > 7'(err_limit_i)) begin
+                state_d = ST_SEARCH;
+              end else if (window_count_d == '1) begin
+                window_count_d  = '0;
+                window_errors_d = '0;
+              end else begin
+                window_count_d = window_count_d + 1'b1;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    if (32'(err_count_d) + 32'(errors) > 32'hFFFF) begin
+      err_count_d = '1;
+    end else begin
+      err_count_d = err_count_d + 16'(errors);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_SEARCH;
+      off_q <= '0;
+      fill_q <= '0;
+      alive_q <= '0;
+      checks_q <= '0;
+      rot_q <= '0;
+      window_count_q <= '0;
+      window_errors_q <= '0;
+      err_count_q <= '0;
+      first_lane_q <= '0;
+    end else if (valid_i || restart_i) begin
+      state_q <= state_d;
+      off_q <= off_d;
+      fill_q <= fill_d;
+      alive_q <= alive_d;
+      checks_q <= checks_d;
+      rot_q <= rot_d;
+      window_count_q <= window_count_d;
+      window_errors_q <= window_errors_d;
+      err_count_q <= err_count_d;
+      first_lane_q <= first_lane_d;
+    end
+  end
+
+  // History and PRBS state are hidden by fill and state, so they need no reset.
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      quad_hist_q <= quad_hist_d;
+      prbs_q <= prbs_d;
+    end
+  end
+
+  assign lock_o = state_q == ST_LOCK;
+  assign rot_o = rot_q;
+  assign off_o = off_q;
+  assign first_lane_o = first_lane_q;
+  assign prbs_o = prbs_q;
+  assign err_count_o = err_count_q;
+
+  `SVL_ASSERT(a_state_known, state_q inside {ST_SEARCH, ST_VERIFY, ST_LOCK}, clk_i, rst_ni)
+  `SVL_ASSERT(a_off_in_grid, state_q == ST_SEARCH || POS_W'(off_q) < spacing_i || restart_i, clk_i,
+              rst_ni)
+  `SVL_ASSERT(a_lock_one_rotation, state_q != ST_VERIFY || fill_q < 3'(FILL) || alive_q != '0,
+              clk_i, rst_ni)
+  `SVL_ASSERT(a_fill_bound, fill_q <= 3'(FILL), clk_i, rst_ni)
+  `SVL_ASSERT(a_prbs_nonzero, state_q != ST_LOCK || prbs_q != '0, clk_i, rst_ni)
+
+endmodule
