@@ -1,0 +1,224 @@
+// Carrier phase recovery of both polarizations: V&V, parallel DPLL, rotation and equalizer error.
+module svl_cpr
+  import svl_pkg::*;
+  import svl_cpr_pkg::*;
+#(
+    parameter  int P   = 32,
+    localparam int EP4 = P / 4
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    restart_i,
+    input  cfg_cpr_t                cfg_i,
+    input  mod_e                    mod_i,
+    input  sym_t      [      P-1:0] x_i,
+    input  sym_t      [      P-1:0] y_i,
+    input  sym_side_t               side_i,
+    input  logic      [PHASE_W-1:0] foe_ph0_i,
+    input  logic      [PHASE_W-1:0] foe_dw_i,
+    output sym_t      [      P-1:0] x_o,
+    output sym_t      [      P-1:0] y_o,
+    output sym_side_t               side_o,
+    output sym_t      [    EP4-1:0] err_x_o,
+    output sym_t      [    EP4-1:0] err_y_o,
+    output side_t                   err_side_o,
+    output logic      [        1:0] err_phase_o,
+    output stat_cpr_t               stat_o
+);
+
+  `include "svl_assert.svh"
+
+  // WORKING CONFIGURATION
+  cfg_cpr_t work_cfg_q;
+  mod_e     work_mod_q;
+  logic     work_epoch_q;
+  logic     work_loaded_q;
+  logic     load;
+  cfg_cpr_t cfg;
+  mod_e     modulation;
+
+  assign load = side_i.valid && (!work_loaded_q || side_i.epoch != work_epoch_q);
+  assign cfg = load ? cfg_i : work_cfg_q;
+  assign modulation = load ? mod_i : work_mod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_cfg_q <= '0;
+      work_mod_q <= MOD_QPSK;
+      work_epoch_q <= 1'b0;
+      work_loaded_q <= 1'b0;
+    end else if (load) begin
+      work_cfg_q <= cfg_i;
+      work_mod_q <= mod_i;
+      work_epoch_q <= side_i.epoch;
+      work_loaded_q <= 1'b1;
+    end
+  end
+
+  // BLOCK NUMBERING
+  // A restart marks the next valid block as block 0, so every loop restarts
+  // at the same block boundary whatever its depth in the pipeline.
+  logic       restart_pending_q;
+  logic [1:0] block_count_q;
+  logic [3:0] block_age_q;
+  logic       first;
+
+  assign first = side_i.valid && restart_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= 1'b1;
+      block_count_q <= '0;
+      block_age_q <= '0;
+    end else begin
+      if (restart_i) restart_pending_q <= 1'b1;
+      else if (side_i.valid) restart_pending_q <= 1'b0;
+      if (side_i.valid) begin
+        block_count_q <= (first ? 2'd0 : block_count_q) + 2'd1;
+        if (first) block_age_q <= 4'd1;
+        else if (block_age_q != 4'hf) block_age_q <= block_age_q + 4'd1;
+      end
+    end
+  end
+
+  // TAG PIPELINE
+  cpr_tag_t [TAGS-1:0] tag;
+  cpr_tag_t tag_in;
+  cpr_tag_t [TAGS-1:1] tag_q;
+
+  always_comb begin
+    tag_in.side = side_i;
+    tag_in.modulation = modulation;
+    tag_in.phase = first ? 2'd0 : block_count_q;
+    tag_in.first = first;
+    tag_in.age = first ? 4'd0 : block_age_q;
+    tag_in.vv_en = cfg.vv_en;
+    tag_in.vv_n = (cfg.vv_n > 5'(VV_HALF_MAX)) ? 5'(VV_HALF_MAX) : cfg.vv_n;
+    tag_in.dpll_en = cfg.dpll_en;
+    tag_in.kp_shift = cfg.kp_shift;
+    tag_in.ki_shift = cfg.ki_shift;
+    tag_in.l2 = cfg.l2;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[TAGS-2:1], tag_in};
+    end
+  end
+
+  assign tag = {tag_q, tag_in};
+
+  // INPUT REGISTERS
+  sym_t [1:0][P-1:0] pol_q;
+  logic [PHASE_W-1:0] foe_ph0_q;
+  logic [PHASE_W-1:0] foe_dw_q;
+
+  always_ff @(posedge clk_i) begin
+    pol_q[0]  <= x_i;
+    pol_q[1]  <= y_i;
+    foe_ph0_q <= foe_ph0_i;
+    foe_dw_q  <= foe_dw_i;
+  end
+
+  // POLARIZATIONS
+  sym_t [1:0][  P-1:0] pol_out;
+  sym_t [1:0][EP4-1:0] pol_err;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_pol
+    sym_t [P-1:0] pol_mid;
+    logic [P-1:0][PHASE_W-1:0] theta;
+    logic [P-1:0][PHASE_W-1:0] vv;
+    logic [P-1:0][PHASE_W-1:0] phase;
+    logic [P-1:0][SYM_W-1:0] in_re;
+    logic [P-1:0][SYM_W-1:0] in_im;
+
+    // The symbols wait here rather than their angles, because the rotation
+    // needs them later anyway.
+    svl_pipe #(
+        .WIDTH($bits(sym_t) * P),
+        .DEPTH(ST_POLAR - ST_IN)
+    ) u_mid_pipe (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (pol_q[pol]),
+        .q_o   (pol_mid)
+    );
+
+    always_comb begin
+      for (int k = 0; k < P; k++) begin
+        in_re[k] = pol_mid[k].re;
+        in_im[k] = pol_mid[k].im;
+      end
+    end
+
+    svl_cpr_vector #(
+        .LANES(P),
+        .IN_W (SYM_W)
+    ) u_polar (
+        .clk_i  (clk_i),
+        .re_i   (in_re),
+        .im_i   (in_im),
+        .angle_o(theta)
+    );
+
+    svl_cpr_vv #(
+        .P(P)
+    ) u_vv (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .tag_i (tag),
+        .x_i   (pol_q[pol]),
+        .vv_o  (vv)
+    );
+
+    svl_cpr_dpll #(
+        .P(P)
+    ) u_dpll (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .tag_i  (tag),
+        .theta_i(theta),
+        .vv_i   (vv),
+        .phase_o(phase),
+        .freq_o (stat_o.freq[pol])
+    );
+
+    svl_cpr_rotate #(
+        .P(P)
+    ) u_rotate (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .tag_i    (tag),
+        .x_mid_i  (pol_mid),
+        .foe_ph0_i(foe_ph0_q),
+        .foe_dw_i (foe_dw_q),
+        .phase_i  (phase),
+        .z_o      (pol_out[pol]),
+        .err_o    (pol_err[pol])
+    );
+  end
+
+  // OUTPUTS
+  assign x_o = pol_out[0];
+  assign y_o = pol_out[1];
+  assign side_o = tag[ST_OUT].side;
+  assign err_x_o = pol_err[0];
+  assign err_y_o = pol_err[1];
+  assign err_side_o.valid = tag[ST_ERR_OUT].side.valid;
+  assign err_side_o.epoch = tag[ST_ERR_OUT].side.epoch;
+  assign err_phase_o = tag[ST_ERR_OUT].phase;
+
+  // ASSERTIONS
+  `SVL_ASSERT_INIT(a_lanes, P % 4 == 0 && P >= 2 * VV_HALF_MAX)
+  `SVL_ASSERT_INIT(a_latency, ST_OUT == LAT_CPR && ST_ERR_OUT == LAT_CPR_ERR)
+  // A stream may stop, but it must not resume right after two idles.
+  `SVL_ASSERT(a_no_double_idle, side_i.valid ##1 !side_i.valid ##1 !side_i.valid |=> !side_i.valid,
+              clk_i, rst_ni)
+  `SVL_ASSERT(a_error_follows, err_side_o.valid == $past(side_o.valid, 2), clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_side_known, side_o, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_err_side_known, {err_side_o, err_phase_o}, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_stat_known, stat_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,267 @@
+// Parallel second-order DPLL of one polarization, proportional loop in compare-and-count form.
+module svl_cpr_dpll
+  import svl_pkg::*;
+  import svl_cpr_pkg::*;
+#(
+    parameter int P = 32
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  cpr_tag_t    [   TAGS-1:0]              tag_i,    // tag of each pipeline register
+    input  logic        [      P-1:0][PHASE_W-1:0] theta_i,  // register ST_VV
+    input  logic        [      P-1:0][PHASE_W-1:0] vv_i,     // register ST_VV
+    output logic        [      P-1:0][PHASE_W-1:0] phase_o,  // register ST_PHASE
+    output logic signed [PHASE_W-1:0]              freq_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int LOG_P = $clog2(P);
+  localparam int SUM_W = QW + LOG_P + 1;  // lane low-bit sum
+  localparam int WSUM_W = QW + 2 * LOG_P;  // weighted lane low-bit sum
+  localparam int S8_W = CORR_W + 2 * LOG_P + 2;  // corrected error sum, 8 fraction bits
+  localparam int PRE_W = QW + LOG_P + 1;  // error prefix
+  localparam int PRE8_W = S8_W;
+
+  function automatic int triangle(int m);
+    return m * (m + 1) / 2;
+  endfunction
+
+  // DPLL INPUT PHASE
+  logic [P-1:0][PHASE_W-1:0] phi_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      phi_q[k] <= theta_i[k] - vv_i[k];
+    end
+  end
+
+  // LOOP OUTPUTS
+  logic signed [WRAP_W-1:0] wrap_late;  // quarter-turn count of block b - WRAP_LAG
+  logic [LOOP_W-1:0] freq;  // frequency of the latest block
+  logic [LOOP_W-1:0] freq_hist;  // frequency of the block before that
+  logic [P-1:0][PRE_W-1:0] eps_q;
+  logic [LOOP_W-1:0] block_psi_q;
+  logic [LOOP_W-1:0] block_freq_q;
+  logic [CORR_W-1:0] block_delta_q;
+
+  // RAMP
+  // The lane low bits are formed two cycles ahead of the loop, so the ramp
+  // uses the frequency of three blocks earlier. Which register holds it
+  // depends on whether one of the two blocks in between is an idle.
+  logic [LOOP_W-1:0] ramp_freq;
+  logic [P-1:0][QW-1:0] low_q;
+
+  always_comb begin
+    if (tag_i[ST_PHI].age < 4'(RAMP_LAG)) begin
+      ramp_freq = '0;
+    end else if (tag_i[ST_RAMP].side.valid && tag_i[ST_SUMS].side.valid) begin
+      ramp_freq = freq;
+    end else begin
+      ramp_freq = freq_hist;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      logic [LOOP_W-1:0] lane;
+      lane = {phi_q[k], FRAC_W'(0)} - LOOP_W'(k) * ramp_freq;
+      low_q[k] <= QW'(lane >> FRAC_W);
+    end
+  end
+
+  // LOW-BIT SUMS
+  logic [P-1:0][QW-1:0] low_late_q;
+  logic [SUM_W-1:0] low_sum_q;
+  logic [WSUM_W-1:0] low_wsum_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [ SUM_W-1:0] sum;
+    logic [WSUM_W-1:0] wsum;
+    sum  = '0;
+    wsum = '0;
+    for (int k = 0; k < P; k++) begin
+      sum  = sum + SUM_W'(low_q[k]);
+      wsum = wsum + WSUM_W'(P - 1 - k) * WSUM_W'(low_q[k]);
+    end
+    low_late_q <= low_q;
+    low_sum_q  <= sum;
+    low_wsum_q <= wsum;
+  end
+
+  // PROPORTIONAL LOOP
+  svl_cpr_loop #(
+      .P(P)
+  ) u_loop (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tag_i      (tag_i[ST_SUMS]),
+      .low_i      (low_late_q),
+      .low_sum_i  (low_sum_q),
+      .low_wsum_i (low_wsum_q),
+      .wrap_i     (wrap_late),
+      .eps_o      (eps_q),
+      .psi_o      (block_psi_q),
+      .freq_o     (block_freq_q),
+      .delta_o    (block_delta_q),
+      .freq_q_o   (freq),
+      .freq_hist_o(freq_hist)
+  );
+
+  assign freq_o = freq[FRAC_W+:PHASE_W];
+
+  // ERROR PREFIX
+  logic [P-1:0][PRE_W-1:0] prefix;
+
+  svl_cpr_prefix #(
+      .N     (P),
+      .WIDTH (PRE_W),
+      .STAGES(ST_DPLL - ST_EPS - 1)
+  ) u_prefix (
+      .clk_i  (clk_i),
+      .value_i(eps_q),
+      .sum_o  (prefix)
+  );
+
+  logic [LOOP_W-1:0] late_psi;
+  logic [LOOP_W-1:0] late_freq;
+  logic [CORR_W-1:0] late_delta;
+
+  svl_pipe #(
+      .WIDTH(2 * LOOP_W + CORR_W),
+      .DEPTH(ST_DPLL - ST_EPS - 1)
+  ) u_block_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({block_psi_q, block_freq_q, block_delta_q}),
+      .q_o   ({late_psi, late_freq, late_delta})
+  );
+
+  // LANE PHASE
+  logic [P-1:0][PHASE_W-1:0] dpll_q;
+  logic [P-1:0][PRE_W-1:0] eps_late;
+  logic signed [PRE8_W-1:0] pre8[P];
+  logic signed [PRE8_W-1:0] pre8_before[P];  // exclusive prefix
+  logic signed [PRE8_W-1:0] eps8[P];
+
+  svl_pipe #(
+      .WIDTH(P * PRE_W),
+      .DEPTH(ST_DPLL - ST_EPS - 1)
+  ) u_eps_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (eps_q),
+      .q_o   (eps_late)
+  );
+
+  always_comb begin
+    for (int m = 0; m < P; m++) begin
+      pre8[m] = (PRE8_W'($signed(prefix[m])) <<< CORR_FRAC_W) -
+          PRE8_W'(triangle(m)) * $signed(PRE8_W'($signed(late_delta)));
+      eps8[m] = (PRE8_W'($signed(eps_late[m])) <<< CORR_FRAC_W) -
+          PRE8_W'(m) * $signed(PRE8_W'($signed(late_delta)));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      logic [LOOP_W-1:0] lane;
+      lane = late_psi + (LOOP_W'(pre8[m]) << (FRAC_W - CORR_FRAC_W - int'(tag_i[ST_DPLL-1].kp_shift)))
+          + LOOP_W'(m + 1) * late_freq;
+      dpll_q[m] <= tag_i[ST_DPLL-1].dpll_en ? PHASE_W'(lane >> FRAC_W) : '0;
+    end
+  end
+
+  // QUARTER-TURN COUNT
+  // Each lane error is compared with its own lane phase, the form of the
+  // reference paper, and the quarter turns removed from it are counted. The
+  // count reaches the integral sum WRAP_LAG blocks later and gives the loop its
+  // pull-in, which the linearised sum alone lacks.
+  logic signed [LANE_WRAP_W-1:0] lane_wrap_q[P];
+  logic signed [WRAP_W-1:0] block_wrap;
+  logic signed [WRAP_W-1:0] wrap_hist_q[4];  // newest first
+
+  always_comb begin
+    pre8_before[0] = '0;
+    for (int m = 1; m < P; m++) begin
+      pre8_before[m] = pre8[m-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      logic signed [PRE8_W-1:0] lane_err;
+      lane_err = eps8[m] - (pre8_before[m] >>> tag_i[ST_DPLL-1].kp_shift);
+      lane_wrap_q[m] <= LANE_WRAP_W'(sat(
+          (64'(lane_err) + (64'sd1 <<< (QW + CORR_FRAC_W - 1))) >>> (QW + CORR_FRAC_W), LANE_WRAP_W
+      ));
+    end
+  end
+
+  always_comb begin
+    block_wrap = '0;
+    for (int m = 0; m < P; m++) begin
+      block_wrap = block_wrap + WRAP_W'(lane_wrap_q[m]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_hist_q <= '{default: '0};
+    end else if (tag_i[ST_WRAP].side.valid) begin
+      wrap_hist_q <= '{
+          tag_i[ST_WRAP].dpll_en ? block_wrap : '0,
+          wrap_hist_q[0],
+          wrap_hist_q[1],
+          wrap_hist_q[2]
+      };
+    end
+  end
+
+  // The count of block b - WRAP_LAG sits two or three places back, because one
+  // of the stages between the loop and the count may hold an idle.
+  int pending;  // valid blocks between the loop and the count
+
+  always_comb begin
+    pending = 0;
+    for (int s = ST_SUMS + 1; s <= ST_WRAP; s++) begin
+      pending += int'(tag_i[s].side.valid);
+    end
+    if (tag_i[ST_SUMS].age < 4'(WRAP_LAG)) wrap_late = '0;
+    else if (pending == ST_WRAP - ST_SUMS) wrap_late = wrap_hist_q[WRAP_LAG-1-(ST_WRAP-ST_SUMS)];
+    else wrap_late = wrap_hist_q[WRAP_LAG-(ST_WRAP-ST_SUMS)];
+  end
+
+  // TOTAL PHASE
+  logic [P-1:0][PHASE_W-1:0] vv_late;
+
+  svl_pipe #(
+      .WIDTH(P * PHASE_W),
+      .DEPTH(ST_DPLL - ST_VV)
+  ) u_vv_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (vv_i),
+      .q_o   (vv_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      phase_o[k] <= dpll_q[k] + vv_late[k];
+    end
+  end
+
+  `SVL_ASSERT_INIT(a_loop_stages, ST_PHI == ST_VV + 1 && ST_RAMP == ST_PHI + 1)
+  `SVL_ASSERT_INIT(a_theta_stage, ST_POLAR + LAT_VEC == ST_VV)
+  `SVL_ASSERT_INIT(a_sum_stages, ST_SUMS == ST_RAMP + 1 && ST_EPS == ST_SUMS + 1)
+  `SVL_ASSERT_INIT(a_phase_stage, ST_PHASE == ST_DPLL + 1 && ST_WRAP == ST_DPLL)
+  `SVL_ASSERT(
+      a_wrap_source,
+      tag_i[ST_SUMS].side.valid && tag_i[ST_SUMS].age >= 4'(WRAP_LAG) |-> pending >= ST_WRAP - ST_SUMS - 1,
+      clk_i, rst_ni)
+  `SVL_ASSERT(
+      a_ramp_source,
+      tag_i[ST_PHI].side.valid && tag_i[ST_PHI].age >= 4'(RAMP_LAG) |-> tag_i[ST_RAMP].side.valid || tag_i[ST_SUMS].side.valid,
+      clk_i, rst_ni)
+
+endmodule

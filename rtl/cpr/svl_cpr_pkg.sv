@@ -1,0 +1,403 @@
+// Constants, tables and the per-block tag of the carrier phase recovery.
+package svl_cpr_pkg;
+  import svl_pkg::*;
+
+  // WIDTHS
+  localparam int QW = 14;  // bits of pi/2 in a 16-bit angle
+  localparam int FRAC_W = 24;  // fraction bits of the loop phase and frequency
+  localparam int LOOP_W = PHASE_W + FRAC_W;  // loop phase, modulo 2*pi
+  localparam int CORR_FRAC_W = 8;  // fraction bits of the ramp correction
+  localparam int CORR_W = LOOP_W - FRAC_W + CORR_FRAC_W;  // ramp correction per symbol
+  localparam int SUM_FRAC_W = 16;  // fraction bits of the integral sum
+  localparam int DSUM_W = 56;  // integral sum of one block
+  localparam int WRAP_W = 16;  // quarter-turn count of one block
+  localparam int LANE_WRAP_W = 8;  // quarter-turn count of one lane, saturated
+  localparam int WRAP_LAG = 9;  // blocks from a wrap count to its integral sum
+  localparam int RAMP_LAG = 3;  // blocks from a frequency to the ramp that uses it
+  localparam int VV_W = 14;  // squared and fourth-power components
+  localparam int VV_SHIFT = 10;  // rounding after each squaring
+  localparam int VV_HALF_MAX = 16;  // largest V&V half window
+  localparam int TRIG_W = 14;  // table cosine and sine, 4096 is 1.0
+  localparam int TRIG_SHIFT = 12;
+  localparam int DD_SHIFT = TRIG_SHIFT - 9;  // table scale 4096 to symbol scale 512
+  localparam int CORDIC_ITER = 16;
+  localparam int CORDIC_ANG_W = 20;
+  localparam int CMA_SHIFT = 19;  // CMA modulus R = 2**19
+
+  // PIPELINE STAGES, register index after the input port
+  localparam int ST_IN = 1;
+  localparam int LAT_VEC = 6;  // vectoring CORDIC
+  localparam int ST_POLAR = 15;  // symbols entering the polar conversion
+  localparam int ST_VV_CUR = 7;  // block whose window is summed
+  localparam int ST_VV_WIN = 11;  // window sums
+  localparam int ST_VV_ANG = ST_VV_WIN + LAT_VEC;
+  localparam int ST_VV = 21;  // V&V phase
+  localparam int ST_PHI = 22;
+  localparam int ST_RAMP = 23;
+  localparam int ST_SUMS = 24;  // lane low bits and their sums, loop input
+  localparam int ST_EPS = 25;  // lane errors and block state
+  localparam int ST_DPLL = 30;  // DPLL lane phase
+  localparam int ST_PHASE = 31;  // total phase
+  localparam int ST_WRAP = 30;  // quarter-turn counts of the lanes
+  localparam int ST_TRIG = 34;
+  localparam int ST_OUT = LAT_CPR;
+  localparam int ST_ERR_CALC = 37;
+  localparam int ST_ERR_OUT = LAT_CPR_ERR;
+  localparam int TAGS = LAT_CPR_ERR + 1;
+
+  // BLOCK TAG
+  typedef struct packed {
+    sym_side_t  side;        // sideband as it entered
+    mod_e       modulation;
+    logic [1:0] phase;       // error phase c, block number mod 4
+    logic       first;       // first block after reset or restart
+    logic [3:0] age;         // block number, saturated at 15
+    logic       vv_en;
+    logic [4:0] vv_n;        // already limited to VV_HALF_MAX
+    logic       dpll_en;
+    logic [3:0] kp_shift;
+    logic [4:0] ki_shift;
+    logic       l2;
+  } cpr_tag_t;
+
+  // atan(2**-i) with 2**20 per turn
+  localparam logic [CORDIC_ANG_W-1:0] CORDIC_ATAN[CORDIC_ITER] = '{
+      20'd131072,
+      20'd77376,
+      20'd40884,
+      20'd20753,
+      20'd10417,
+      20'd5213,
+      20'd2607,
+      20'd1304,
+      20'd652,
+      20'd326,
+      20'd163,
+      20'd81,
+      20'd41,
+      20'd20,
+      20'd10,
+      20'd5
+  };
+
+  // round(4096 * sin(2*pi*i/1024)), i = 0..256
+  localparam int SIN_TABLE[257] = '{
+      0,
+      25,
+      50,
+      75,
+      101,
+      126,
+      151,
+      176,
+      201,
+      226,
+      251,
+      276,
+      301,
+      326,
+      351,
+      376,
+      401,
+      426,
+      451,
+      476,
+      501,
+      526,
+      551,
+      576,
+      601,
+      626,
+      651,
+      675,
+      700,
+      725,
+      750,
+      774,
+      799,
+      824,
+      848,
+      873,
+      897,
+      922,
+      946,
+      971,
+      995,
+      1020,
+      1044,
+      1068,
+      1092,
+      1117,
+      1141,
+      1165,
+      1189,
+      1213,
+      1237,
+      1261,
+      1285,
+      1309,
+      1332,
+      1356,
+      1380,
+      1404,
+      1427,
+      1451,
+      1474,
+      1498,
+      1521,
+      1544,
+      1567,
+      1591,
+      1614,
+      1637,
+      1660,
+      1683,
+      1706,
+      1729,
+      1751,
+      1774,
+      1797,
+      1819,
+      1842,
+      1864,
+      1886,
+      1909,
+      1931,
+      1953,
+      1975,
+      1997,
+      2019,
+      2041,
+      2062,
+      2084,
+      2106,
+      2127,
+      2149,
+      2170,
+      2191,
+      2213,
+      2234,
+      2255,
+      2276,
+      2296,
+      2317,
+      2338,
+      2359,
+      2379,
+      2399,
+      2420,
+      2440,
+      2460,
+      2480,
+      2500,
+      2520,
+      2540,
+      2559,
+      2579,
+      2598,
+      2618,
+      2637,
+      2656,
+      2675,
+      2694,
+      2713,
+      2732,
+      2751,
+      2769,
+      2788,
+      2806,
+      2824,
+      2843,
+      2861,
+      2878,
+      2896,
+      2914,
+      2932,
+      2949,
+      2967,
+      2984,
+      3001,
+      3018,
+      3035,
+      3052,
+      3068,
+      3085,
+      3102,
+      3118,
+      3134,
+      3150,
+      3166,
+      3182,
+      3198,
+      3214,
+      3229,
+      3244,
+      3260,
+      3275,
+      3290,
+      3305,
+      3320,
+      3334,
+      3349,
+      3363,
+      3378,
+      3392,
+      3406,
+      3420,
+      3433,
+      3447,
+      3461,
+      3474,
+      3487,
+      3500,
+      3513,
+      3526,
+      3539,
+      3551,
+      3564,
+      3576,
+      3588,
+      3600,
+      3612,
+      3624,
+      3636,
+      3647,
+      3659,
+      3670,
+      3681,
+      3692,
+      3703,
+      3713,
+      3724,
+      3734,
+      3745,
+      3755,
+      3765,
+      3775,
+      3784,
+      3794,
+      3803,
+      3812,
+      3822,
+      3831,
+      3839,
+      3848,
+      3857,
+      3865,
+      3873,
+      3881,
+      3889,
+      3897,
+      3905,
+      3912,
+      3920,
+      3927,
+      3934,
+      3941,
+      3948,
+      3954,
+      3961,
+      3967,
+      3973,
+      3979,
+      3985,
+      3991,
+      3996,
+      4002,
+      4007,
+      4012,
+      4017,
+      4022,
+      4027,
+      4031,
+      4036,
+      4040,
+      4044,
+      4048,
+      4052,
+      4055,
+      4059,
+      4062,
+      4065,
+      4068,
+      4071,
+      4074,
+      4076,
+      4079,
+      4081,
+      4083,
+      4085,
+      4087,
+      4088,
+      4090,
+      4091,
+      4092,
+      4093,
+      4094,
+      4095,
+      4095,
+      4096,
+      4096,
+      4096
+  };
+
+  typedef struct packed {
+    logic signed [TRIG_W-1:0] cos;
+    logic signed [TRIG_W-1:0] sin;
+  } trig_t;
+
+  function automatic trig_t trig_lookup(logic [PHASE_W-1:0] angle);
+    logic  [9:0] index;
+    logic  [7:0] offset;
+    int          near;
+    int          far;
+    trig_t       result;
+    index = 10'((angle + 16'd32) >> 6);
+    offset = index[7:0];
+    near = SIN_TABLE[int'(offset)];
+    far = SIN_TABLE[256-int'(offset)];
+    unique case (index[9:8])
+      2'd0: begin
+        result.cos = TRIG_W'(far);
+        result.sin = TRIG_W'(near);
+      end
+      2'd1: begin
+        result.cos = TRIG_W'(-near);
+        result.sin = TRIG_W'(far);
+      end
+      2'd2: begin
+        result.cos = TRIG_W'(-far);
+        result.sin = TRIG_W'(-near);
+      end
+      default: begin
+        result.cos = TRIG_W'(near);
+        result.sin = TRIG_W'(-far);
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Round half up by shift bits, then saturate to width bits.
+  function automatic logic signed [63:0] round_sat(logic signed [63:0] value, int shift, int width);
+    logic signed [63:0] rounded;
+    logic signed [63:0] high;
+    logic signed [63:0] low;
+    rounded = (value + (64'sd1 <<< (shift - 1))) >>> shift;
+    high = (64'sd1 <<< (width - 1)) - 1;
+    low = -(64'sd1 <<< (width - 1));
+    if (rounded > high) return high;
+    if (rounded < low) return low;
+    return rounded;
+  endfunction
+
+  function automatic logic signed [63:0] sat(logic signed [63:0] value, int width);
+    logic signed [63:0] high;
+    logic signed [63:0] low;
+    high = (64'sd1 <<< (width - 1)) - 1;
+    low  = -(64'sd1 <<< (width - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+endpackage

@@ -1,0 +1,275 @@
+// Output rotation of one polarization and its equalizer error in the equalizer output frame.
+module svl_cpr_rotate
+  import svl_pkg::*;
+  import svl_cpr_pkg::*;
+#(
+    parameter int P = 32
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  cpr_tag_t [   TAGS-1:0]              tag_i,      // tag of each pipeline register
+    input  sym_t     [      P-1:0]              x_mid_i,    // register ST_POLAR
+    input  logic     [PHASE_W-1:0]              foe_ph0_i,  // register ST_IN
+    input  logic     [PHASE_W-1:0]              foe_dw_i,   // register ST_IN
+    input  logic     [      P-1:0][PHASE_W-1:0] phase_i,    // register ST_PHASE
+    output sym_t     [      P-1:0]              z_o,        // register ST_OUT
+    output sym_t     [    P/4-1:0]              err_o       // register ST_ERR_OUT
+);
+
+  `include "svl_assert.svh"
+
+  localparam int EP4 = P / 4;
+  localparam int PROD_W = SYM_W + TRIG_W;
+  localparam int POWER_W = 2 * SYM_W + 2;  // CMA modulus difference
+  localparam int CMA_W = SYM_W + POWER_W;
+  // The error lanes are formed late, so that only the per-block FOE values
+  // and not P/4 lanes of intermediate results wait for the total phase.
+  localparam int ST_FOE = 27;  // FOE angle of the error lanes
+  localparam int ST_Y = ST_FOE + 3;  // symbol in the equalizer frame
+  localparam int ST_CMA = ST_FOE + 6;
+  localparam int ST_BETA = ST_PHASE + 1;
+  localparam int ST_BETA_TRIG = ST_BETA + 1;
+
+  typedef struct packed {
+    logic signed [PROD_W-1:0] re_cos;
+    logic signed [PROD_W-1:0] re_sin;
+    logic signed [PROD_W-1:0] im_cos;
+    logic signed [PROD_W-1:0] im_sin;
+  } prod_t;
+
+  function automatic logic [1:0] err_phase(int stage);
+    return tag_i[stage].phase;
+  endfunction
+
+  // SYMBOL ROTATION
+  logic [P-1:0][PHASE_W-1:0] phase_late;
+  trig_t [P-1:0] trig_q;
+  sym_t [P-1:0] x_late;
+  prod_t [P-1:0] rot_prod_q;
+
+  svl_pipe #(
+      .WIDTH(P * PHASE_W),
+      .DEPTH(ST_TRIG - 1 - ST_PHASE)
+  ) u_phase_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (phase_i),
+      .q_o   (phase_late)
+  );
+
+  sym_t [P-1:0] x_early;  // register ST_FOE - 1
+
+  svl_pipe #(
+      .WIDTH($bits(sym_t) * P),
+      .DEPTH(ST_FOE - 1 - ST_POLAR)
+  ) u_x_early_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (x_mid_i),
+      .q_o   (x_early)
+  );
+
+  svl_pipe #(
+      .WIDTH($bits(sym_t) * P),
+      .DEPTH(ST_TRIG - ST_FOE + 1)
+  ) u_x_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (x_early),
+      .q_o   (x_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      trig_q[k] <= trig_lookup(phase_late[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      rot_prod_q[k].re_cos <= PROD_W'(x_late[k].re * trig_q[k].cos);
+      rot_prod_q[k].re_sin <= PROD_W'(x_late[k].re * trig_q[k].sin);
+      rot_prod_q[k].im_cos <= PROD_W'(x_late[k].im * trig_q[k].cos);
+      rot_prod_q[k].im_sin <= PROD_W'(x_late[k].im * trig_q[k].sin);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      z_o[k].re <= SYM_W'(round_sat(
+          64'(rot_prod_q[k].re_cos) + 64'(rot_prod_q[k].im_sin), TRIG_SHIFT, SYM_W
+      ));
+      z_o[k].im <= SYM_W'(round_sat(
+          64'(rot_prod_q[k].im_cos) - 64'(rot_prod_q[k].re_sin), TRIG_SHIFT, SYM_W
+      ));
+    end
+  end
+
+  // ERROR LANES AND FOE ANGLE
+  logic [PHASE_W-1:0] foe_ph0_late;
+  logic [PHASE_W-1:0] foe_dw_late;
+  logic [EP4-1:0][PHASE_W-1:0] foe_angle_q;
+  sym_t [EP4-1:0] sel_q;
+
+  svl_pipe #(
+      .WIDTH(2 * PHASE_W),
+      .DEPTH(ST_FOE - 1 - ST_IN)
+  ) u_foe_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({foe_ph0_i, foe_dw_i}),
+      .q_o   ({foe_ph0_late, foe_dw_late})
+  );
+
+  always_ff @(posedge clk_i) begin
+    logic [1:0] phase;
+    phase = err_phase(ST_FOE - 1);
+    for (int i = 0; i < EP4; i++) begin
+      foe_angle_q[i] <= foe_ph0_late + PHASE_W'(4 * i + int'(phase)) * foe_dw_late;
+      sel_q[i] <= x_early[4*i+int'(phase)];
+    end
+  end
+
+  // EQUALIZER FRAME
+  trig_t [EP4-1:0] foe_trig_q;
+  sym_t  [EP4-1:0] sel_trig_q;
+  prod_t [EP4-1:0] foe_prod_q;
+  sym_t  [EP4-1:0] sel_prod_q;
+  sym_t  [EP4-1:0] y_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < EP4; i++) begin
+      foe_trig_q[i] <= trig_lookup(foe_angle_q[i]);
+      sel_trig_q[i] <= sel_q[i];
+      foe_prod_q[i].re_cos <= PROD_W'(sel_trig_q[i].re * foe_trig_q[i].cos);
+      foe_prod_q[i].re_sin <= PROD_W'(sel_trig_q[i].re * foe_trig_q[i].sin);
+      foe_prod_q[i].im_cos <= PROD_W'(sel_trig_q[i].im * foe_trig_q[i].cos);
+      foe_prod_q[i].im_sin <= PROD_W'(sel_trig_q[i].im * foe_trig_q[i].sin);
+      sel_prod_q[i] <= sel_trig_q[i];
+      y_q[i].re <= SYM_W'(round_sat(
+          64'(foe_prod_q[i].re_cos) - 64'(foe_prod_q[i].im_sin), TRIG_SHIFT, SYM_W
+      ));
+      y_q[i].im <= SYM_W'(round_sat(
+          64'(foe_prod_q[i].im_cos) + 64'(foe_prod_q[i].re_sin), TRIG_SHIFT, SYM_W
+      ));
+    end
+  end
+
+  // CMA ERROR
+  logic signed [EP4-1:0][POWER_W-1:0] power_re_q;
+  logic signed [EP4-1:0][POWER_W-1:0] power_im_q;
+  logic signed [EP4-1:0][POWER_W-1:0] modulus_q;
+  sym_t [EP4-1:0] y_cma_q;
+  logic signed [EP4-1:0][CMA_W-1:0] cma_re_q;
+  logic signed [EP4-1:0][CMA_W-1:0] cma_im_q;
+  sym_t [EP4-1:0] cma_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < EP4; i++) begin
+      power_re_q[i] <= POWER_W'(sel_prod_q[i].re * sel_prod_q[i].re);
+      power_im_q[i] <= POWER_W'(sel_prod_q[i].im * sel_prod_q[i].im);
+      modulus_q[i] <= POWER_W'(1 << CMA_SHIFT) - $signed(power_re_q[i]) - $signed(power_im_q[i]);
+      y_cma_q[i] <= y_q[i];
+      cma_re_q[i] <= CMA_W'(y_cma_q[i].re * $signed(modulus_q[i]));
+      cma_im_q[i] <= CMA_W'(y_cma_q[i].im * $signed(modulus_q[i]));
+      cma_q[i].re <= SYM_W'(round_sat(64'($signed(cma_re_q[i])), CMA_SHIFT, SYM_W));
+      cma_q[i].im <= SYM_W'(round_sat(64'($signed(cma_im_q[i])), CMA_SHIFT, SYM_W));
+    end
+  end
+
+  // BACK-ROTATION ANGLE
+  logic [EP4-1:0][PHASE_W-1:0] foe_angle_late;
+  logic [EP4-1:0][PHASE_W-1:0] beta_q;
+  trig_t [EP4-1:0] beta_trig_q;
+
+  svl_pipe #(
+      .WIDTH(EP4 * PHASE_W),
+      .DEPTH(ST_PHASE - ST_FOE)
+  ) u_foe_angle_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (foe_angle_q),
+      .q_o   (foe_angle_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    logic [1:0] phase;
+    phase = err_phase(ST_PHASE);
+    for (int i = 0; i < EP4; i++) begin
+      beta_q[i] <= phase_i[4*i+int'(phase)] + foe_angle_late[i];
+      beta_trig_q[i] <= trig_lookup(beta_q[i]);
+    end
+  end
+
+  // ERROR SELECT
+  trig_t [EP4-1:0] beta_trig_late;
+  sym_t  [EP4-1:0] y_late;
+  sym_t  [EP4-1:0] cma_late;
+  sym_t  [EP4-1:0] err_q;
+
+  svl_pipe #(
+      .WIDTH(EP4 * $bits(trig_t)),
+      .DEPTH(ST_OUT - ST_BETA_TRIG)
+  ) u_beta_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (beta_trig_q),
+      .q_o   (beta_trig_late)
+  );
+
+  svl_pipe #(
+      .WIDTH(EP4 * $bits(sym_t)),
+      .DEPTH(ST_OUT - ST_Y)
+  ) u_y_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (y_q),
+      .q_o   (y_late)
+  );
+
+  svl_pipe #(
+      .WIDTH(EP4 * $bits(sym_t)),
+      .DEPTH(ST_OUT - ST_CMA)
+  ) u_cma_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (cma_q),
+      .q_o   (cma_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < EP4; i++) begin
+      sym_t z;
+      logic signed [TRIG_W+1:0] ref_re;
+      logic signed [TRIG_W+1:0] ref_im;
+      logic signed [TRIG_W+1:0] cb;
+      logic signed [TRIG_W+1:0] sb;
+      z = z_o[4*i+int'(tag_i[ST_OUT].phase)];
+      cb = (TRIG_W + 2)'(beta_trig_late[i].cos);
+      sb = (TRIG_W + 2)'(beta_trig_late[i].sin);
+      ref_re = (z.re < 0 ? -cb : cb) - (z.im < 0 ? -sb : sb);
+      ref_im = (z.re < 0 ? -sb : sb) + (z.im < 0 ? -cb : cb);
+      unique case (tag_i[ST_OUT].side.mode)
+        ERR_CMA: err_q[i] <= cma_late[i];
+        ERR_DD: begin
+          err_q[i].re <= SYM_W'(sat(
+              ((64'(ref_re) + (64'sd1 <<< (DD_SHIFT - 1))) >>> DD_SHIFT) - 64'(y_late[i].re), SYM_W
+          ));
+          err_q[i].im <= SYM_W'(sat(
+              ((64'(ref_im) + (64'sd1 <<< (DD_SHIFT - 1))) >>> DD_SHIFT) - 64'(y_late[i].im), SYM_W
+          ));
+        end
+        default: err_q[i] <= '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_o <= err_q;
+  end
+
+  `SVL_ASSERT_INIT(
+      a_stages,
+      ST_BETA_TRIG <= ST_OUT && ST_CMA <= ST_OUT && ST_ERR_CALC == ST_OUT + 1 && ST_ERR_OUT == ST_ERR_CALC + 1)
+
+endmodule
