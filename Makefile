@@ -12,7 +12,7 @@ TESTS :=
 include tools/sim.mk
 include tools/elab.mk
 
-.PHONY: all ci lint test elab clean
+.PHONY: all ci lint test elab clean dpll-float
 all: lint test elab
 
 # The CI set: every check must pass, then one closing count of all test results.
@@ -69,6 +69,11 @@ test-%: sim-poppy-% sim-verilator-%
 	@true
 
 test: $(TESTS:%=test-%)
+
+# MODELS
+# Floating-point DPLL response and pull-in tables quoted in doc/units/svl_cpr.rst.
+dpll-float:
+	$(PYTHON) dv/model/dpll_float.py
 
 # ELAB
 elab: $(BUILDS:%=elab-%)

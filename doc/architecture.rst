@@ -93,8 +93,10 @@ Restart
 
 ``restart_i`` is a one-cycle pulse from the relock command. It returns every
 adaptive loop (AGC, DC removal, timing loop, equalizer, estimator, DPLL, pilot
-search, noise estimate) to its reset state in the same cycle and leaves
-configuration, pipelines and latency untouched. Feedforward pipelines keep
+search, noise estimate) to its reset state and leaves configuration, pipelines
+and latency untouched. Units after the EB apply it at a block boundary, from the
+next valid block on, so a block is never processed with half its loop state
+restarted. Each unit specification states the exact block. Feedforward pipelines keep
 running, so the latency is the same before and after.
 
 Unit boundaries
