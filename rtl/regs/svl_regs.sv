@@ -89,7 +89,7 @@ module svl_regs
     cfg.fe.agc_target = 16'd32768;
     cfg.cd.bypass = 1'b1;
     cfg.tl.acq_en = 1'b1;
-    cfg.tl.acq_log2 = 4'd7;
+    cfg.tl.acq_log2 = (P == 32) ? 4'd7 : 4'd6;
     cfg.tl.kp_shift = TL_KP_RESET;
     cfg.tl.ki_shift = TL_KI_RESET;
     cfg.eq.dd_en = 1'b1;
