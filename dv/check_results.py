@@ -10,6 +10,10 @@ import xml.etree.ElementTree as ET
 KNOWN = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_failures.txt")
 
 
+def full_name(case):
+    return f"{case.get('classname')}.{case.get('name')}"
+
+
 def known_failures():
     names = set()
     with open(KNOWN, encoding="utf-8") as handle:
@@ -28,9 +32,9 @@ def main(path):
         return 1
     cases = root.findall(".//testcase")
     known = known_failures()
-    bad = [c.get("name") for c in cases
+    bad = [full_name(c) for c in cases
            if c.find("failure") is not None or c.find("error") is not None]
-    skipped = [c.get("name") for c in cases if c.find("skipped") is not None]
+    skipped = [full_name(c) for c in cases if c.find("skipped") is not None]
     failed = [n for n in bad if n not in known]
     expected = [n for n in bad if n in known]
     passed = len(cases) - len(bad) - len(skipped)
@@ -56,7 +60,7 @@ def summary(paths):
             continue
         for case in cases:
             if case.find("failure") is not None or case.find("error") is not None:
-                if case.get("name") in known:
+                if full_name(case) in known:
                     expected += 1
                 else:
                     failed += 1

@@ -1,0 +1,246 @@
+import numpy as np
+
+QUARTER = np.pi / 2
+
+
+def mod_quarter(v):
+    return np.mod(v, QUARTER)
+
+
+# FLOATING-POINT REFERENCES
+def serial_dpll(theta, kp, ki):
+    """Serial second-order decision-directed DPLL (the reference paper, Section 2.2)."""
+    psi = np.empty(len(theta))
+    prev, acc = 0.0, 0.0
+    for n, angle in enumerate(theta):
+        err = mod_quarter(angle - prev) - np.pi / 4
+        prev = prev + kp * err + ki * acc
+        acc += err
+        psi[n] = prev
+    return psi
+
+
+def parallel_dpll(theta, p, kp, ki, latency_blocks=1):
+    """Low-latency parallel DPLL of the reference paper (Section 2.3) with integral latency L = lP."""
+    blocks = len(theta) // p
+    psi = np.empty(blocks * p)
+    psi_p, psi_i = 0.0, 0.0
+    acc_hist = [0.0] * latency_blocks
+    k = np.arange(p)
+    for b in range(blocks):
+        ebar = acc_hist[-latency_blocks]
+        phi_hat = theta[b * p:(b + 1) * p] - psi_i - k * ki * ebar
+        err = mod_quarter(phi_hat - psi_p) - np.pi / 4
+        lane_p = psi_p + kp * np.cumsum(err)
+        lane_i = psi_i + (k + 1) * ki * ebar
+        psi[b * p:(b + 1) * p] = lane_p + lane_i
+        lane_err = mod_quarter(phi_hat - np.concatenate(([psi_p], lane_p[:-1]))) - np.pi / 4
+        acc_hist.append(acc_hist[-1] + lane_err.sum())
+        psi_p, psi_i = lane_p[-1], lane_i[-1]
+    return psi
+
+
+def qpsk_errors(sym, bits, psi):
+    """Bit errors of QPSK symbols derotated by psi, resolving no quadrant ambiguity."""
+    z = sym[:len(psi)] * np.exp(-1j * psi)
+    hard0 = (z.real < 0).astype(np.int64)
+    hard1 = (z.imag < 0).astype(np.int64)
+    return (hard0 != bits[:len(psi), 0]) + (hard1 != bits[:len(psi), 1])
+
+
+# BIT-TRUE MODEL
+LAT_OUT = 36
+LAT_ERR = 38
+QUARTER_DELAY = 9  # blocks from a quarter-turn count to the integral sum that takes it
+W = 14
+MASK40 = (1 << 40) - 1
+AT = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5]
+SIN_TABLE = np.floor(4096 * np.sin(2 * np.pi * np.arange(257) / 1024) + 0.5).astype(np.int64)
+
+
+def rsat(v, shift, width):
+    v = np.asarray(v, dtype=np.int64)
+    lo, hi = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return np.clip((v + (1 << (shift - 1))) >> shift, lo, hi)
+
+
+def cordic_angle(x, y):
+    """Vectoring CORDIC on integer arrays, 16-bit binary angle out."""
+    x = np.asarray(x, dtype=np.int64).copy()
+    y = np.asarray(y, dtype=np.int64).copy()
+    neg = x < 0
+    x[neg], y[neg] = -x[neg], -y[neg]
+    z = np.where(neg, 1 << 19, 0).astype(np.int64)
+    for i, step in enumerate(AT):
+        up = y >= 0
+        x, y, z = (np.where(up, x + (y >> i), x - (y >> i)),
+                   np.where(up, y - (x >> i), y + (x >> i)),
+                   np.where(up, z + step, z - step))
+    return ((z + 8) >> 4) % (1 << 16)
+
+
+def table_cos_sin(angle):
+    n = ((np.asarray(angle, dtype=np.int64) + 32) >> 6) % 1024
+    h, r = n >> 8, n % 256
+    a, b = SIN_TABLE[256 - r], SIN_TABLE[r]
+    cos = np.choose(h, [a, -b, -a, b])
+    sin = np.choose(h, [b, a, -b, -a])
+    return cos, sin
+
+
+def fourth_power(re, im):
+    qr = rsat(re * re - im * im, 10, 14)
+    qi = rsat(2 * re * im, 10, 14)
+    return rsat(qr * qr - qi * qi, 10, 14), rsat(2 * qr * qi, 10, 14)
+
+
+def signed(v, width):
+    if isinstance(v, int):
+        v %= 1 << width
+        return v - (1 << width) if v >> (width - 1) else v
+    v = np.asarray(v, dtype=np.int64) % (1 << width)
+    return np.where(v >= 1 << (width - 1), v - (1 << width), v)
+
+
+class CprPolarization:
+    def __init__(self, p):
+        self.p = p
+        self.clear()
+
+    def clear(self):
+        p = self.p
+        self.prev_v = (np.zeros(p, dtype=np.int64), np.zeros(p, dtype=np.int64))
+        self.carry = 0
+        self.raw = 0
+        self.psi = 0
+        self.f_hist = [0, 0, 0]  # f(b-1), f(b-2), f(b-3)
+        self.d_hist = [0, 0]  # D(b-1), D(b-2)
+        self.n_hist = [0] * QUARTER_DELAY  # N(b-1) .. N(b-9)
+
+    def vv_phase(self, v, next_v, cfg):
+        p = self.p
+        n = min(cfg["vv_n"], 16)
+        vr = np.concatenate((self.prev_v[0], v[0], next_v[0]))
+        vi = np.concatenate((self.prev_v[1], v[1], next_v[1]))
+        cr, ci = np.concatenate(([0], np.cumsum(vr))), np.concatenate(([0], np.cumsum(vi)))
+        lanes = np.arange(p) + p
+        sum_re = cr[lanes + n + 1] - cr[lanes - n]
+        sum_im = ci[lanes + n + 1] - ci[lanes - n]
+        self.prev_v = v
+        if not cfg["vv_en"]:
+            self.carry, self.raw = 0, 0
+            return np.zeros(p, dtype=np.int64)
+        a = cordic_angle(sum_re, sum_im)
+        r = signed(a - (1 << 15), 16) >> 2
+        d = signed(np.diff(np.concatenate(([self.raw], r))), W)
+        u = (self.carry + np.cumsum(d)) % (1 << 16)
+        self.carry, self.raw = int(u[-1]), int(r[-1])
+        return u
+
+    def dpll_phase(self, phi, cfg):
+        p = self.p
+        if not cfg["dpll_en"]:
+            self.psi = 0
+            self.f_hist = [0] + self.f_hist[:2]
+            self.d_hist = [0] + self.d_hist[:1]
+            self.n_hist = [0] + self.n_hist[:-1]
+            return np.zeros(p, dtype=np.int64)
+        kp, ki = cfg["kp_shift"], cfg["ki_shift"]
+        lat = 2 if cfg["l2"] else 1
+
+        # frequency
+        shift = ki + (p - 1).bit_length() - 8
+        d_used = self.d_hist[lat - 1]
+        step = d_used >> shift if shift >= 0 else d_used << -shift
+        f_now = (self.f_hist[0] + step) & MASK40
+
+        # ramp and lane errors
+        g = self.f_hist[2]
+        c = [((((int(phi[i]) << 24) - i * g) & MASK40) >> 24) % (1 << W) for i in range(p)]
+        low = (self.psi >> 24) % (1 << W)
+        eps = [((ci - low) % (1 << W)) - (1 << (W - 1)) for ci in c]
+
+        # ramp correction and sums
+        delta = int(signed((self.f_hist[0] - self.f_hist[2]) & MASK40, 40)) >> 16
+        total = sum(eps)
+        weighted = sum((p - 1 - i) * e for i, e in enumerate(eps))
+        total8 = total * (1 << 8) - (p * (p - 1) // 2) * delta
+        d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp)) - self.n_hist[-1] * (1 << 30)
+
+        # lane phases, quarter turns against each lane phase, next block start
+        lanes = []
+        pre8 = 0
+        quarters = 0
+        for m, e in enumerate(eps):
+            eps8 = e * (1 << 8) - m * delta
+            v = eps8 - (pre8 >> kp)
+            quarters += min(max((v + (1 << 21)) >> 22, -128), 127)
+            pre8 += eps8
+            lanes.append(((self.psi + pre8 * (1 << (16 - kp)) + (m + 1) * f_now) & MASK40) >> 24)
+        self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * f_now) & MASK40
+        self.f_hist = [f_now] + self.f_hist[:2]
+        self.d_hist = [d_now] + self.d_hist[:1]
+        self.n_hist = [quarters] + self.n_hist[:-1]
+        return np.array(lanes, dtype=np.int64) % (1 << 16)
+
+    def block(self, re, im, next_re, next_im, cfg):
+        theta = cordic_angle(re, im)
+        v = fourth_power(re, im)
+        vv = self.vv_phase(v, fourth_power(next_re, next_im), cfg)
+        phi = (theta - vv) % (1 << 16)
+        dpll = self.dpll_phase(phi, cfg)
+        return (dpll + vv) % (1 << 16)
+
+    @property
+    def freq(self):
+        return int(signed(self.f_hist[0] >> 24, 16))
+
+
+def rotate_out(re, im, phase):
+    co, si = table_cos_sin(phase)
+    return rsat(re * co + im * si, 12, 12), rsat(im * co - re * si, 12, 12)
+
+
+def equalizer_error(re, im, phase, foe_phase, mode):
+    cf, sf = table_cos_sin(foe_phase)
+    yr = rsat(re * cf - im * sf, 12, 12)
+    yi = rsat(im * cf + re * sf, 12, 12)
+    if mode == 1:
+        gain = (1 << 19) - (re * re + im * im)
+        return rsat(yr * gain, 19, 12), rsat(yi * gain, 19, 12)
+    if mode == 3:
+        zr, zi = rotate_out(re, im, phase)
+        sr, si = np.where(zr >= 0, 1, -1), np.where(zi >= 0, 1, -1)
+        cb, sb = table_cos_sin((phase + foe_phase) % (1 << 16))
+        er = ((sr * cb - si * sb + 4) >> 3) - yr
+        ei = ((sr * sb + si * cb + 4) >> 3) - yi
+        return np.clip(er, -2048, 2047), np.clip(ei, -2048, 2047)
+    return np.zeros_like(re), np.zeros_like(im)
+
+
+class CprModel:
+    """Valid blocks in arrival order; restart before a block makes it block 0."""
+
+    def __init__(self, p):
+        self.p = p
+        self.pols = [CprPolarization(p), CprPolarization(p)]
+        self.count = 0
+
+    def restart(self):
+        for pol in self.pols:
+            pol.clear()
+        self.count = 0
+
+    def block(self, pols, next_pols, mode, ph0, dw, cfg):
+        """pols and next_pols: ((re, im) of X, (re, im) of Y) as int64 arrays."""
+        p = self.p
+        phase_c = self.count % 4
+        lanes = np.arange(phase_c, p, 4)
+        foe_phase = (ph0 + lanes * dw) % (1 << 16)
+        out, err = [], []
+        for state, (re, im), (next_re, next_im) in zip(self.pols, pols, next_pols):
+            phase = state.block(re, im, next_re, next_im, cfg)
+            out.append(rotate_out(re, im, phase))
+            err.append(equalizer_error(re[lanes], im[lanes], phase[lanes], foe_phase, mode))
+        self.count += 1
+        return out, err, phase_c
