@@ -1,0 +1,98 @@
+// CD coefficient banks in flops, register port and working-set select.
+module svl_cd_coef
+  import svl_pkg::*;
+  import svl_cd_pkg::*;
+#(
+    parameter int N = 128
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // register port
+    input  logic                we_i,
+    input  logic                bank_i,
+    input  logic  [COEF_AW-1:0] addr_i,
+    input  coef_t               wdata_i,
+    output coef_t               rdata_o,
+    // working set
+    input  logic                load_i,
+    input  logic                load_bank_i,
+    input  logic                load_bypass_i,
+    output logic                bank_use_o,
+    output coef_t [      N-1:0] coef_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int BANKS = 2;
+
+  // 32-sample delay, bin k: exp(-j*2*pi*k*32/N)
+  function automatic coef_t delay_coef(int k);
+    coef_t result;
+    int    index;
+    index = (BULK_DELAY * k * (TW_TABLE / N)) % TW_TABLE;
+    result.re = tw_cos(index);
+    result.im = -tw_sin(index);
+    return result;
+  endfunction
+
+  // BANKS
+  coef_t [BANKS-1:0][N-1:0] bank_q;
+  logic                     addr_ok;
+
+  if (N == (1 << COEF_AW)) begin : g_full
+    assign addr_ok = 1'b1;
+  end else begin : g_part
+    assign addr_ok = (addr_i < COEF_AW'(N));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int k = 0; k < N; k++) begin
+          bank_q[b][k] <= '0;
+        end
+      end
+    end else if (we_i && addr_ok) begin
+      bank_q[bank_i][addr_i[$clog2(N)-1:0]] <= wdata_i;
+    end
+  end
+
+  // READ-BACK
+  // A write in the same cycle is forwarded, so the read returns the new word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_o <= '0;
+    end else if (!addr_ok) begin
+      rdata_o <= '0;
+    end else if (we_i) begin
+      rdata_o <= wdata_i;
+    end else begin
+      rdata_o <= bank_q[bank_i][addr_i[$clog2(N)-1:0]];
+    end
+  end
+
+  // WORKING SET
+  logic bypass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_use_o <= 1'b0;
+      bypass_q   <= 1'b0;
+    end else if (load_i) begin
+      bank_use_o <= load_bank_i;
+      bypass_q   <= load_bypass_i;
+    end
+  end
+
+  for (genvar k = 0; k < N; k++) begin : g_bin
+    localparam coef_t DELAY = delay_coef(k);
+    assign coef_o[k] = bypass_q ? DELAY : bank_q[bank_use_o][k];
+  end
+
+  `SVL_ASSERT(a_write_idle_bank, we_i |-> bank_i != bank_use_o, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_load_known, load_i, clk_i, rst_ni)
+  `SVL_ASSERT(a_bank_on_load, !load_i |=> $stable(bank_use_o), clk_i, rst_ni)
+  `SVL_ASSERT(a_load_known_cfg, load_i |-> !$isunknown({load_bank_i, load_bypass_i}), clk_i, rst_ni)
+  `SVL_ASSERT_INIT(a_size, N <= (1 << COEF_AW))
+
+endmodule

@@ -1,0 +1,114 @@
+// DC removal of one ADC lane by a leaky block-mean loop.
+module svl_fe_dc #(
+    parameter int P = 32,
+    localparam int EP = 2 * P,
+    localparam int IN_W = 8,
+    localparam int OUT_W = 11  // two fraction bits
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     restart_i,
+    input  logic                     valid_i,
+    input  logic                     en_i,
+    input  logic [   3:0]            shift_i,
+    input  logic [EP-1:0][ IN_W-1:0] data_i,
+    output logic [EP-1:0][OUT_W-1:0] data_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int DC_W = 16;  // 8 fraction bits
+  localparam int DC_FRAC = 8;
+  localparam int STAT_N = 1 << $clog2(EP + 1) >> 1;  // largest power of two <= 2P
+  localparam int LOG2_STAT = $clog2(STAT_N);
+  localparam int SUM_W = OUT_W + LOG2_STAT;
+  localparam int TAG_W = 5;
+  localparam int NEXT_W = ((DC_W > SUM_W + 1) ? DC_W : SUM_W + 1) + 1;
+
+  logic signed [   DC_W-1:0] dc_q;
+
+  // SUBTRACT
+  logic signed [  OUT_W-1:0] offset;
+  logic                      stat_valid_q;
+  logic        [  TAG_W-1:0] tag_q;
+
+  logic        [     DC_W:0] dc_rounding;
+  logic        [  OUT_W-1:0] dc_rounded;
+  logic        [DC_FRAC-3:0] unused_fraction;
+
+  assign dc_rounding = (DC_W + 1)'(dc_q) + (DC_W + 1)'(1 << (DC_FRAC - 3));
+  assign {dc_rounded, unused_fraction} = dc_rounding;
+  assign offset = en_i ? dc_rounded : '0;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < EP; i++) begin
+      data_o[i] <= (OUT_W'($signed(data_i[i])) <<< 2) - offset;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_valid_q <= 1'b0;
+      tag_q        <= '0;
+    end else begin
+      stat_valid_q <= valid_i && !restart_i;
+      tag_q        <= {en_i, shift_i};
+    end
+  end
+
+  // BLOCK SUM
+  logic             sum_valid;
+  logic [TAG_W-1:0] sum_tag;
+  logic [SUM_W-1:0] sum;
+
+  svl_fe_sum #(
+      .COUNT (STAT_N),
+      .IN_W  (OUT_W),
+      .SIGNED(1'b1),
+      .TAG_W (TAG_W)
+  ) u_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(restart_i),
+      .valid_i(stat_valid_q),
+      .tag_i  (tag_q),
+      .data_i (data_o[STAT_N-1:0]),
+      .valid_o(sum_valid),
+      .tag_o  (sum_tag),
+      .sum_o  (sum)
+  );
+
+  // LOOP UPDATE
+  logic                     sum_en;
+  logic        [       4:0] step_shift;
+  logic signed [   SUM_W:0] step;
+  logic signed [NEXT_W-1:0] next;
+
+  assign sum_en = sum_tag[TAG_W-1];
+  assign step_shift = 5'(sum_tag[3:0]) + 5'(LOG2_STAT - 6);
+
+  always_comb begin
+    logic signed [SUM_W:0] rounded;
+    rounded = (SUM_W + 1)'($signed(sum));
+    if (step_shift != '0) rounded = rounded + ((SUM_W + 1)'(1) << (step_shift - 1));
+    step = rounded >>> step_shift;
+    next = NEXT_W'(dc_q) + NEXT_W'(step);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_q <= '0;
+    end else if (restart_i) begin
+      dc_q <= '0;
+    end else if (sum_valid) begin
+      if (!sum_en) dc_q <= '0;
+      else if (next > NEXT_W'((1 << (DC_W - 1)) - 1)) dc_q <= DC_W'((1 << (DC_W - 1)) - 1);
+      else if (next < -NEXT_W'(1 << (DC_W - 1))) dc_q <= DC_W'(-(1 << (DC_W - 1)));
+      else dc_q <= DC_W'(next);
+    end
+  end
+
+  `SVL_ASSERT_INIT(a_stat, STAT_N == 64 || STAT_N == 128)
+  `SVL_ASSERT_KNOWN(a_dc_known, dc_q, clk_i, rst_ni)
+
+endmodule
