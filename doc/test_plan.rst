@@ -1,0 +1,300 @@
+Test plan
+=========
+
+We verify Serval-DSP against its specifications (the interface, register map
+and unit documents) with cocotb testbenches that run on the simulator of
+record and on Verilator, which also measures line and branch coverage. Every
+expected value comes from a Python model written from the specification, from
+numpy, or from the transmitted data of the channel model. The RTL is never the
+reference.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - location
+     - role
+   * - channel model
+     - ``dv/chan/channel.py``
+     - transmitter, fibre, laser and ADC; ADC blocks per clock plus the truth
+   * - floating-point twin
+     - ``dv/model/float_chain.py``
+     - the chain's algorithms in double precision, for error bounds
+   * - bit-true unit models
+     - ``dv/model/<unit>.py``
+     - one transaction model per unit, written from its specification
+   * - top-level environment
+     - ``dv/tb/top_env.py``
+     - clock, reset, ADC lane driver, APB master, AXI4-Stream sink, epoch probe
+   * - scenarios and checks
+     - ``dv/tb/scenario.py``, ``dv/tb/check.py``
+     - bring-up to lock, beat decoding, alignment, stream comparison
+   * - register map
+     - ``dv/tb/regs.py``
+     - addresses, field layout and reset values as the register document
+       gives them
+
+The APB master is cocotbext-apb's ``ApbMaster``. The output port is driven by
+cocotbext-axi's ``AxiStreamSink``, whose pause input gives the backpressure.
+Cover points use cocotb-coverage and are written to
+``coverage_<test>.xml`` beside the results file.
+
+Channel model
+-------------
+
+The channel model builds both polarizations on a grid of eight points per
+symbol in the frequency domain and samples it at the ADC times. It contains:
+
+- DP-QPSK and DP-16QAM with the pilot scheme of the interface specification,
+- root-raised-cosine pulses (roll-off 0.2 by default),
+- chromatic dispersion as ``exp(j*beta2*L*w^2/2)`` with ``beta2*L`` in symbol
+  periods squared, and a conversion from ps/nm,
+- DGD between principal states and a fixed or random unitary rotation,
+- carrier offset, sinusoidal frequency jitter and Wiener phase noise,
+- a symbol rate below P times the clock by a given ppm, with sinusoidal timing
+  jitter, so that the ADC delivers exactly 2P samples per clock,
+- AWGN with SNR = 2/sigma^2, where sigma^2 is the complex noise power against
+  symbols of energy 2, as defined in Section 2.1 of "A Novel Low-Latency
+  Parallel Architecture for Digital PLL with Application to Ultra-High Speed
+  Carrier Recovery Systems",
+- lane skew, IQ gain and phase imbalance, DC offsets, and an 8-bit ADC with
+  clipping.
+
+It returns the four lanes as 2P-sample blocks, the transmitted bits, symbols
+and pilot mask per polarization, and the symbol time of every ADC sample and
+of every lane. Symbol k of the stream has its centre at symbol time k. The
+CD coefficient set for a dispersion is built in the format of the CD
+specification, with the 32-sample bulk delay and 14 fraction bits.
+
+The resampling uses cubic interpolation of the eight-point grid. Its error,
+estimated from the interpolator's response at the band edge, is about -54 dB,
+below the ADC's quantization at the default level of 32 codes RMS per lane.
+
+Floating-point twin
+-------------------
+
+The twin runs the chain's algorithms in double precision: DC removal,
+Gram-Schmidt IQ correction and power normalization, overlap-save CD
+compensation with the same coefficient design, a Gardner loop preloaded by a
+square-law rate estimate, the 2x2 equalizer with its CMA and DD-LMS sequence
+and tap 7 on the symbol centre, the fourth-power frequency estimator with its
+unwrapped average, and the parallel DPLL with the integral path on the block
+mean. It leaves out:
+
+- fixed-point rounding and saturation,
+- fractional deskew and loss of signal,
+- the equalizer's error-return delay and four-block gradient sampling (the
+  twin updates on every block from all its symbols),
+- the timing loop's pipeline, replaced by a delay of a few blocks, and the
+  quadrature arm of the rate estimator, replaced by interpolation to four
+  samples per symbol,
+- Viterbi-and-Viterbi, configuration epochs and the pilot search (the pilot
+  grid comes from the transmitted stream, the quadrant from the received
+  pilots).
+
+No make target runs the twin yet, so no error bound from it is reported here.
+
+Top-level tests
+---------------
+
+All top-level tests run on ``svl_top`` at P = 32 with these settings unless a
+test says otherwise: DP-QPSK, ``beta2*L`` = 1.5 T^2 with coefficients loaded
+through APB, 300 ppm, a fixed 30 degree rotation, an offset of 0.001/T with
+the estimator on, a combined linewidth of 2e-5/T, 16 dB SNR and S = 64. The
+register reset values hold otherwise, except that both CMA phases are cut to
+32 updates to keep the runs short. The commit of the CD set is followed by a
+relock, because the timing acquisition needs the dispersion compensated. A
+test waits for timing lock, pilot lock on both polarizations and the
+equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
+128 cycles pass before it compares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - test
+     - checks
+   * - ``sim-poppy-top``
+     - ``test_top_qpsk``
+     - After lock, a window of output under short stalls: hard decisions equal
+       the transmitted bits of the same polarization after one alignment,
+       every LLR in slots 0 and 1 non-zero with its sign as the hard decision,
+       slots 2 and 3 zero, pilot flags exactly on the transmitted pilots, beat
+       format QPSK. EB written minus read equals the fill, the read counter
+       equals 2P per valid EB block, and every valid EB block gives one beat.
+       The ADC-to-LLR latency of two commits, EB residency excluded, equals
+       ``LATENCY``. A final commit to 16QAM must switch the beat format
+       exactly at the first beat of the new epoch.
+   * - ``sim-poppy-top_reset``
+     - ``test_top_relock_and_reset``
+     - Runs without dispersion, with the CD in bypass, so that no coefficient
+       load follows the reset. ``CTRL.RELOCK`` in mid-traffic, a read in the
+       first cycle after the restart pulse, configuration untouched, lock and
+       data equality again.
+       Then a reset in mid-traffic with the ADC running: ``m_axis_tvalid_o``
+       and ``pready_o`` low in reset, a read of ``ID`` with its setup phase in
+       the first cycle after reset, configuration back at reset values, lock
+       and data equality again. The latency is identical before and after
+       each.
+   * - ``sim-poppy-top_rinit``
+     - ``test_top_random_start``
+     - Every state element starts from a random value. Outputs known after
+       reset, lock, data equality and latency.
+   * - ``sim-poppy-regs``
+     - ``test_regs_*``
+     - Reset value of every register and of the coefficient window, RW masks,
+       reserved bits, byte strobes, RO writes and unmapped addresses with
+       PSLVERR, coefficient indices at or above N, commit atomicity (the
+       active configuration changes once, in one cycle, to the shadows), a
+       commit while one is pending, shadow writes while pending, coefficient
+       writes during a swap, bank visibility across swaps, relock alone and
+       with a pending commit, the drop interrupt, its enable and W1C clear.
+
+Latency is measured with the configuration epoch. A commit toggles the epoch
+that enters with the ADC block of the next cycle. The probe records the cycle
+in which the epoch changes at the front-end input and at every unit boundary
+of ``svl_top``, and the cycle in which the first beat of the new epoch is on
+the output port. Each unit's passage must equal its budget (the EB's at least
+its two cycles), and the sum less the EB residency must equal ``LATENCY``.
+
+Backpressure stays within the 8-beat FIFO in the data comparisons, because
+the chain never stalls and sustained backpressure must drop beats. The drop
+path is tested on its own in the register tests.
+
+Run time
+--------
+
+In ``make sim-poppy-top`` the simulator of record ran ``svl_top`` at P = 32
+at about 17 cycles per second under traffic, including the testbench's own
+work (2,068 cycles in 121 s on a loaded machine). Verilator
+(``make sim-verilator-top``) ran the same test at about 61 cycles per second
+(34 s), after a build of the top that took 7 to 15 minutes depending on the
+load. The build is shared by every test of
+``svl_top`` at the same P. The 128 coefficient writes of a bring-up take about
+450 cycles, and a test allows 6,000 cycles from the commit to lock.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+     - test
+   * - ``top.stall_burst``
+     - tready low for 1 to 4 cycles
+     - ``test_top_qpsk``
+   * - ``top.eb_idle_in_window``
+     - an EB idle inside the compared window, or none
+     - ``test_top_qpsk``
+   * - ``top.pol_map``
+     - output X carries transmitted X, or swapped
+     - ``test_top_qpsk``
+   * - ``regs.pslverr``
+     - unmapped, read-only, coefficient index, write during swap, commit while
+       pending
+     - ``test_regs_access``, ``test_regs_commit``, ``test_regs_swap``
+   * - ``regs.strobe``
+     - every ``pstrb_i`` pattern
+     - ``test_regs_access``
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - covered by
+   * - R1 idle cycle between blocks
+     - EB idle assertions, and ``test_top_qpsk`` data equality across an EB
+       idle when one falls in its window (cover point
+       ``top.eb_idle_in_window``); bit-identical comparison with forced idle
+       patterns is left to the unit tests
+   * - R2 500 ppm pull-in
+     - not yet covered at the top level (the top-level tests run at 300 ppm)
+   * - R3 integral path timing
+     - not yet covered at the top level (CPR unit test)
+   * - R4 pole at -1 at Kp = 2^-4, P = 32
+     - not yet covered (target sweep)
+   * - R5 proportional loop timing at P = 96
+     - not yet covered (synthesis)
+   * - R6 tap 7 on the symbol centre
+     - ``test_top_qpsk`` (X and Y pilot flags coincide with the transmitted
+       grid); X/Y skew not yet covered
+   * - R7 CMA at 45 degree mixing
+     - not yet covered
+   * - R8 offset near 1/(8T)
+     - not yet covered at the top level
+   * - R9 common bulk delay
+     - not yet covered at the top level (bypass toggle under traffic)
+   * - R10 atomic commit with epochs
+     - ``test_regs_commit`` (one-cycle switch of the whole configuration,
+       commit while pending), ``test_top_qpsk`` (beat format switches at the
+       first beat of the new epoch); 16QAM data after the switch is not yet
+       compared
+   * - R11 V&V with the estimator off
+     - not yet covered at the top level
+   * - R12 pilot delay and latency
+     - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``)
+   * - R13 estimator alias
+     - not yet covered at the top level
+   * - R14 exchanged polarizations
+     - ``test_top_qpsk`` requires output X to carry transmitted X
+   * - R15 coefficient write during a swap
+     - ``test_regs_swap``
+   * - R16 integral path at l = 1
+     - not yet covered at the top level
+   * - R17 real square-law line at 2 samples per symbol
+     - ``test_top_qpsk`` through lock at 300 ppm; 500 ppm not yet covered
+   * - R18 preload at odd EB parity
+     - ``test_top_relock_mid_traffic`` relocks at whatever parity the EB has;
+       a relock forced to odd parity is not yet covered
+
+Results
+-------
+
+These runs were made on the small build with ``BUILD=build_v1``, on a machine
+shared with other simulations. The test time is the simulator's own figure
+and leaves out the build. Figures in the run-time section come from the same
+runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - test time
+   * - ``sim-poppy-regs``
+     - 5 of 5 pass
+     - 52 s
+   * - ``sim-verilator-regs``
+     - 5 of 5 pass
+     - 34 s
+   * - ``sim-poppy-top``
+     - pass (about 19,000 symbols per polarization compared, lock 638 cycles
+       after the commit, latency 134)
+     - 121 s
+   * - ``sim-verilator-top``
+     - pass
+     - 34 s
+   * - ``sim-poppy-top_reset``
+     - pass (lock about 650 cycles after each restart, latency 134 throughout)
+     - 171 s
+   * - ``sim-verilator-top_reset``
+     - pass
+     - 52 s
+   * - ``sim-poppy-top_rinit``
+     - pass
+     - 89 s
+   * - ``sim-verilator-top_rinit``
+     - pass
+     - 27 s
+
+Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
+targets, and the floating-point twin as a make target. Coverage of the RTL has
+not been measured with these tests.

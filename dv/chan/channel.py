@@ -1,0 +1,251 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from model.pilot import pilot_bits, qpsk
+
+ADC_W = 8
+OVERSAMPLE = 8  # fine grid per symbol before resampling to ADC times
+PULSE_SPAN = 24  # symbols of margin around the simulated stream
+LANES = ("xi", "xq", "yi", "yq")
+LIGHT_M_S = 299792458.0
+
+
+@dataclass
+class ChannelConfig:
+    p: int = 32
+    mod: str = "qpsk"
+    spacing: int = 64  # pilot every S symbols, None for no pilots
+    rolloff: float = 0.2
+    cd_t2: float = 0.0  # accumulated dispersion beta2*L in symbol periods squared
+    rotation: object = None  # 2x2 unitary, "random" or None for identity
+    dgd: float = 0.0  # differential group delay in symbols
+    psp: object = None  # unitary aligning the principal states, "random" or None
+    freq_offset: float = 0.0  # carrier offset in cycles per symbol
+    linewidth_t: float = 0.0  # combined laser linewidth times T
+    fjit_amp: float = 0.0  # sinusoidal frequency jitter amplitude, cycles per symbol
+    fjit_freq: float = 0.0  # its rate, cycles per symbol
+    phase0: float = 0.0
+    ppm: float = 300.0  # far-end symbol rate below P times the clock
+    tjit_amp: float = 0.0  # sinusoidal timing jitter amplitude in symbols
+    tjit_freq: float = 0.0  # its rate, cycles per symbol
+    t0: float = 0.0  # extra symbol time of ADC sample 0
+    snr_db: float = None  # SNR = 2/sigma^2 with sigma^2 the complex noise power at {+-1 +-j}
+    skew: tuple = (0.0, 0.0, 0.0, 0.0)  # lane delay in ADC samples, XI XQ YI YQ
+    iq_gain: tuple = (1.0, 1.0)  # Q gain per polarization
+    iq_phase: tuple = (0.0, 0.0)  # Q phase error per polarization, radians
+    dc: tuple = (0.0, 0.0, 0.0, 0.0)  # lane offset in ADC codes
+    adc_rms: float = 32.0  # RMS code per lane before clipping
+    first_symbol: int = 0  # stream index of the first transmitted symbol
+
+
+@dataclass
+class ChannelOutput:
+    lanes: dict  # lane name -> int64 array (blocks, 2P)
+    sym: np.ndarray  # transmitted symbols (2, count), unit average power
+    bits: np.ndarray  # transmitted bits (2, count, 4), unused slots zero
+    pilot: np.ndarray  # pilot mask (count,)
+    tau: np.ndarray  # symbol time of every ADC sample, symbol k at k
+    lane_tau: np.ndarray  # the same per lane (4, samples), skew included
+    phase: np.ndarray  # carrier phase at every ADC sample
+    scale: float  # ADC codes per unit of received field
+
+
+# SYMBOL MAPPING
+def qam16_level(sign_bit, inner_bit):
+    """Gray 16QAM component, the sign bit first and then the inner/outer bit."""
+    return (1 - 2 * np.asarray(sign_bit)) * np.where(np.asarray(inner_bit) == 0, 3, 1)
+
+
+def map_symbols(bits, mod):
+    if mod == "qpsk":
+        return qpsk(bits[..., 0], bits[..., 1])
+    re = qam16_level(bits[..., 0], bits[..., 2])
+    im = qam16_level(bits[..., 1], bits[..., 3])
+    return (re + 1j * im) / np.sqrt(10)
+
+
+def transmit(rng, count, mod="qpsk", spacing=64, first=0):
+    """Random data with pilots at stream index n where n mod S is 0."""
+    index = np.arange(first, first + count)
+    pilot = np.zeros(count, dtype=bool) if spacing is None else (index % spacing == 0)
+    bits = rng.integers(0, 2, size=(2, count, 4))
+    if mod == "qpsk":
+        bits[..., 2:] = 0
+    sym = map_symbols(bits, mod)
+
+    # Pilots
+    if pilot.any():
+        m = index[pilot] // spacing
+        for pol in range(2):
+            b0, b1 = pilot_bits(pol, int(m.max()) + 1)
+            bits[pol, pilot, 0] = b0[m]
+            bits[pol, pilot, 1] = b1[m]
+            bits[pol, pilot, 2:] = 0
+            sym[pol, pilot] = qpsk(b0[m], b1[m])
+    return sym, bits, pilot
+
+
+# PULSE AND FIBRE
+def rrc_response(freq, rolloff):
+    """Root-raised-cosine amplitude, unit pulse energy, freq in cycles per symbol."""
+    f = np.abs(freq)
+    lo, hi = (1 - rolloff) / 2, (1 + rolloff) / 2
+    out = np.zeros_like(f)
+    out[f <= lo] = 1.0
+    band = (f > lo) & (f < hi)
+    out[band] = np.sqrt(0.5 * (1 + np.cos(np.pi / rolloff * (f[band] - lo))))
+    return out
+
+
+def dispersion(freq, cd_t2):
+    """Fibre dispersion exp(j*beta2*L*w^2/2), w in radians per symbol."""
+    w = 2 * np.pi * freq
+    return np.exp(0.5j * cd_t2 * w * w)
+
+
+def random_unitary(rng):
+    a, b = rng.normal(size=2) + 1j * rng.normal(size=2)
+    norm = np.sqrt(abs(a) ** 2 + abs(b) ** 2)
+    a, b = a / norm, b / norm
+    return np.array([[a, -np.conj(b)], [b, np.conj(a)]])
+
+
+def rotation_matrix(angle, phase=0.0):
+    """Polarization rotation by angle with a differential phase."""
+    c, s = np.cos(angle), np.sin(angle)
+    return np.array([[c, -s * np.exp(-1j * phase)], [s * np.exp(1j * phase), c]])
+
+
+def _unitary(spec, rng):
+    if spec is None:
+        return np.eye(2, dtype=complex)
+    if isinstance(spec, str) and spec == "random":
+        return random_unitary(rng)
+    return np.asarray(spec, dtype=complex)
+
+
+def cd_from_ps_nm(ps_nm, baud, wavelength=1550e-9):
+    """beta2*L in symbol periods squared for an accumulated dispersion in ps/nm."""
+    beta2_l = -ps_nm * 1e-3 * wavelength ** 2 / (2 * np.pi * LIGHT_M_S)
+    return beta2_l * baud * baud
+
+
+def cd_spread(cd_t2, rolloff=0.2):
+    """Impulse response length of the dispersion in symbols over the signal band."""
+    return abs(cd_t2) * 2 * np.pi * (1 + rolloff)
+
+
+def field_on_grid(sym, cfg, rng):
+    """Received field of both polarizations on a grid of OVERSAMPLE per symbol."""
+    count = sym.shape[1]
+    grid = count * OVERSAMPLE
+    freq = np.fft.fftfreq(grid, d=1.0 / OVERSAMPLE)
+    spectrum = np.fft.fft(sym, axis=1)
+    spectrum = np.tile(spectrum, (1, OVERSAMPLE))
+    spectrum *= rrc_response(freq, cfg.rolloff) * dispersion(freq, cfg.cd_t2)
+
+    # Polarization: principal states, DGD, then rotation
+    psp = _unitary(cfg.psp, rng)
+    rot = _unitary(cfg.rotation, rng)
+    spectrum = psp @ spectrum
+    delay = np.exp(-1j * np.pi * freq * cfg.dgd)
+    spectrum = np.stack([spectrum[0] * delay, spectrum[1] / delay])
+    spectrum = rot @ spectrum
+    return np.fft.ifft(spectrum, axis=1) * OVERSAMPLE
+
+
+def sample_grid(wave, times):
+    """Cubic Lagrange interpolation of the periodic fine grid at symbol times."""
+    pos = np.asarray(times) * OVERSAMPLE
+    base = np.floor(pos).astype(np.int64)
+    mu = pos - base
+    n = wave.shape[-1]
+    taps = [wave[..., (base + k) % n] for k in (-1, 0, 1, 2)]
+    c0 = -mu * (mu - 1) * (mu - 2) / 6
+    c1 = (mu + 1) * (mu - 1) * (mu - 2) / 2
+    c2 = -(mu + 1) * mu * (mu - 2) / 2
+    c3 = (mu + 1) * mu * (mu - 1) / 6
+    return c0 * taps[0] + c1 * taps[1] + c2 * taps[2] + c3 * taps[3]
+
+
+# CD COEFFICIENTS
+def cd_coefficients(cd_t2, p, one=1 << 14, bulk_delay=32, ppm=0.0):
+    """Inverse dispersion of every overlap-save bin with the common bulk delay, as integer pairs.
+
+    Bin k of the N-point frame sits at fftfreq(N)[k] cycles per sample, and the ADC
+    runs at 2/(1 - ppm) samples per symbol.
+    """
+    n = 2 * p + 64
+    nu = np.fft.fftfreq(n)
+    freq = nu * 2.0 / (1.0 - ppm * 1e-6)
+    coef = np.conj(dispersion(freq, cd_t2)) * np.exp(-2j * np.pi * nu * bulk_delay)
+    top = (1 << 15) - 1
+    re = np.clip(np.floor(coef.real * one + 0.5), -top - 1, top).astype(np.int64)
+    im = np.clip(np.floor(coef.imag * one + 0.5), -top - 1, top).astype(np.int64)
+    return list(zip(re, im))
+
+
+# RECEIVER
+def lead_in(cfg):
+    """Symbol time of ADC sample 0, clear of the circular wrap of the fine grid."""
+    return PULSE_SPAN + np.ceil(cd_spread(cfg.cd_t2, cfg.rolloff) + cfg.dgd) + cfg.t0
+
+
+def sample_times(samples, cfg):
+    """Symbol time of each ADC sample: 2P samples per clock, symbols 1 - ppm slower."""
+    n = np.arange(samples)
+    step = 0.5 * (1.0 - cfg.ppm * 1e-6)
+    tau = lead_in(cfg) + n * step
+    if cfg.tjit_amp:
+        tau = tau + cfg.tjit_amp * np.sin(2 * np.pi * cfg.tjit_freq * n * step)
+    return tau
+
+
+def carrier_phase(tau, cfg, rng):
+    phase = cfg.phase0 + 2 * np.pi * cfg.freq_offset * tau
+    if cfg.fjit_amp:
+        phase += cfg.fjit_amp / cfg.fjit_freq * np.sin(2 * np.pi * cfg.fjit_freq * tau)
+    if cfg.linewidth_t:
+        step = np.diff(tau, prepend=tau[0])
+        phase += np.cumsum(rng.normal(size=len(tau)) * np.sqrt(2 * np.pi * cfg.linewidth_t * step))
+    return phase
+
+
+def quantize(v):
+    top = (1 << (ADC_W - 1)) - 1
+    return np.clip(np.floor(v + 0.5), -top - 1, top).astype(np.int64)
+
+
+def run(cfg, blocks, seed=1):
+    """Transmit, propagate and sample `blocks` ADC clocks of 2P samples per lane."""
+    rng = np.random.default_rng(seed)
+    samples = blocks * 2 * cfg.p
+    skew = np.asarray(cfg.skew, dtype=float)
+    tau = sample_times(samples, cfg)
+    count = int(np.ceil(tau[-1] + lead_in(cfg) + abs(cfg.tjit_amp))) + 1
+    sym, bits, pilot = transmit(rng, count, cfg.mod, cfg.spacing, cfg.first_symbol)
+    wave = field_on_grid(sym, cfg, rng)
+
+    # Lanes sampled at their own skewed times
+    step = 0.5 * (1.0 - cfg.ppm * 1e-6)
+    lane_tau = np.stack([tau - s * step for s in skew])
+    phase = carrier_phase(tau, cfg, rng)
+    rot = np.exp(1j * phase)
+    rx = np.empty((4, samples))
+    for lane in range(4):
+        pol = lane // 2
+        value = sample_grid(wave[pol], lane_tau[lane]) * rot
+        rx[lane] = value.real if lane % 2 == 0 else value.imag
+
+    # Noise, IQ imbalance, DC and ADC
+    if cfg.snr_db is not None:
+        sigma = np.sqrt(1.0 / 10 ** (cfg.snr_db / 10))
+        rx += sigma * rng.normal(size=rx.shape)
+    for pol in range(2):
+        i, q = rx[2 * pol], rx[2 * pol + 1]
+        rx[2 * pol + 1] = cfg.iq_gain[pol] * (q * np.cos(cfg.iq_phase[pol]) + i * np.sin(cfg.iq_phase[pol]))
+    scale = cfg.adc_rms / np.sqrt(0.5)
+    codes = quantize(rx * scale + np.asarray(cfg.dc, dtype=float)[:, None])
+    lanes = {name: codes[k].reshape(blocks, 2 * cfg.p) for k, name in enumerate(LANES)}
+    return ChannelOutput(lanes, sym, bits, pilot, tau, lane_tau, phase, scale)

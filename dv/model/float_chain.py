@@ -1,0 +1,296 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+OVERLAP = 64
+BULK_DELAY = 32
+TAPS = 15
+CENTRE = 7
+
+
+@dataclass
+class FloatConfig:
+    p: int = 32
+    mod: str = "qpsk"
+    spacing: int = 64
+    cd_t2: float = 0.0
+    ppm: float = 0.0  # only used to design the CD set
+    acq_blocks: int = 64  # spectral-line window for the timing preload
+    tl_kp: float = 2 ** -8
+    tl_ki: float = 2 ** -16
+    tl_delay: int = 3  # timing loop delay in blocks
+    cma_x: int = 256  # X-only CMA updates
+    cma_xy: int = 256  # joint CMA updates
+    mu_cma: float = 2 ** -7
+    mu_dd: float = 2 ** -7
+    foe_en: bool = True
+    foe_win: int = 16  # blocks per estimate
+    foe_avg: float = 2 ** -3
+    vv_n: int = 0  # 0 disables Viterbi-and-Viterbi
+    kp: float = 2 ** -5
+    ki: float = 2 ** -10
+    integral_blocks: int = 1
+    skip_blocks: int = 0  # output blocks dropped before counting errors
+
+
+# FRONT END
+def front_end(lanes):
+    """DC removal, Gram-Schmidt IQ correction and unit power per polarization."""
+    out = []
+    for pol in range(2):
+        i = lanes[2 * pol].astype(float).ravel()
+        q = lanes[2 * pol + 1].astype(float).ravel()
+        i -= i.mean()
+        q -= q.mean()
+        i /= np.sqrt(np.mean(i * i))
+        q -= np.mean(i * q) * i
+        q /= np.sqrt(np.mean(q * q))
+        out.append((i + 1j * q) / np.sqrt(2))
+    return np.stack(out)
+
+
+# CD COMPENSATION
+def cd_response(cd_t2, n, ppm=0.0):
+    nu = np.fft.fftfreq(n)
+    w = 2 * np.pi * nu * 2.0 / (1.0 - ppm * 1e-6)
+    return np.exp(-0.5j * cd_t2 * w * w) * np.exp(-2j * np.pi * nu * BULK_DELAY)
+
+
+def overlap_save(x, p, response):
+    keep = 2 * p
+    blocks = x.shape[-1] // keep
+    out = np.empty((x.shape[0], blocks * keep), dtype=complex)
+    history = np.zeros((x.shape[0], OVERLAP), dtype=complex)
+    for b in range(blocks):
+        frame = np.concatenate([history, x[:, b * keep:(b + 1) * keep]], axis=1)
+        out[:, b * keep:(b + 1) * keep] = np.fft.ifft(np.fft.fft(frame, axis=1) * response, axis=1)[:, OVERLAP:]
+        history = frame[:, -OVERLAP:]
+    return out
+
+
+# TIMING RECOVERY
+def cubic(x, pos):
+    base = np.floor(pos).astype(np.int64)
+    mu = pos - base
+    c0 = -mu * (mu - 1) * (mu - 2) / 6
+    c1 = (mu + 1) * (mu - 1) * (mu - 2) / 2
+    c2 = -(mu + 1) * mu * (mu - 2) / 2
+    c3 = (mu + 1) * mu * (mu - 1) / 6
+    return c0 * x[:, base - 1] + c1 * x[:, base] + c2 * x[:, base + 1] + c3 * x[:, base + 2]
+
+
+def spectral_line(x, p, blocks):
+    """Sample rate offset, and the position of a symbol centre near the middle of the window.
+
+    The square-law tone at 1/T sits at the Nyquist frequency of 2 samples per symbol,
+    where it has no phase, so the stream is first interpolated to 4 samples per symbol.
+    """
+    keep = 2 * p
+    n = np.arange(2, blocks * keep + 2)
+    fine = np.empty((x.shape[0], 2 * len(n)), dtype=complex)
+    fine[:, 0::2] = x[:, n]
+    fine[:, 1::2] = cubic(x, n + 0.5)
+    m = np.arange(fine.shape[1])
+    power = (np.abs(fine) ** 2).sum(axis=0) * np.exp(-0.5j * np.pi * m)
+    tone = power.reshape(blocks, 2 * keep).sum(axis=1)
+    rotation = np.angle(np.sum(tone[1:] * np.conj(tone[:-1])))
+    eps = -rotation / (2 * np.pi * p)
+
+    # The tone phase is 2*pi*tau(n) - pi*n around the middle sample n of the window
+    middle = 2 + blocks * p
+    frac = ((np.angle(tone.sum()) + np.pi * middle) / (2 * np.pi)) % 1.0
+    return eps, middle + 2 * ((-frac) % 1.0) / (1 - eps)
+
+
+def timing(x, cfg):
+    """Gardner-tracked interpolation to 2 samples per symbol, preloaded from the spectral line.
+
+    Returns the samples and their positions in the input stream.
+    """
+    p = cfg.p
+    eps, pos = spectral_line(x, p, cfg.acq_blocks)
+    delta = 1.0 + eps
+    integ = eps
+    limit = x.shape[1] - 8
+    out, where = [], []
+    pending = [0.0] * cfg.tl_delay
+    while pos + 2 * p * delta < limit:
+        grid = pos + np.arange(2 * p) * delta
+        block = cubic(x, grid)
+        out.append(block)
+        where.append(grid)
+        centres, mids = block[:, 0::2], block[:, 1::2]
+        err = np.sum(np.real(np.conj(mids[:, :-1]) * (centres[:, :-1] - centres[:, 1:])))
+        err /= np.mean(np.abs(block) ** 2) * p
+        pending.append(err)
+        e = pending.pop(0)
+        integ += cfg.tl_ki * e
+        pos = grid[-1] + delta + cfg.tl_kp * e
+        delta = 1.0 + integ
+    return np.concatenate(out, axis=1), np.concatenate(where)
+
+
+# EQUALIZER
+def windows(x, count):
+    """x[2j+1-t] for output j and tap t, from the start of the stream."""
+    start = TAPS + 1  # even, so that tap 7 stays on symbol centres
+    idx = start + 2 * np.arange(count)[:, None] + 1 - np.arange(TAPS)[None, :]
+    return x[:, idx]
+
+
+def decide(z, mod):
+    if mod == "qpsk":
+        return (np.sign(z.real) + 1j * np.sign(z.imag)) / np.sqrt(2)
+    levels = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+    re = levels[np.argmin(np.abs(z.real[..., None] - levels), axis=-1)]
+    im = levels[np.argmin(np.abs(z.imag[..., None] - levels), axis=-1)]
+    return re + 1j * im
+
+
+def equalizer(x, cfg):
+    p = cfg.p
+    count = (x.shape[1] - 2 * TAPS) // 2
+    win = windows(x, count)
+    h = np.zeros((2, 2, TAPS), dtype=complex)  # output, input, tap
+    h[0, 0, CENTRE] = 1.0
+    radius = 1.0 if cfg.mod == "qpsk" else 1.32
+    out = np.empty((2, count // p * p), dtype=complex)
+    updates = 0
+    for b in range(count // p):
+        u = win[:, b * p:(b + 1) * p]  # input, symbol, tap
+        y = np.einsum("oit,ist->os", h, u)
+        out[:, b * p:(b + 1) * p] = y
+        if updates < cfg.cma_x + cfg.cma_xy:
+            err = y * (radius - np.abs(y) ** 2)
+            mu = cfg.mu_cma
+        else:
+            err = decide(y, cfg.mod) - y
+            mu = cfg.mu_dd
+        grad = np.einsum("os,ist->oit", err, np.conj(u)) / p
+        if updates < cfg.cma_x:
+            grad[1] = 0
+        h += mu * grad
+        updates += 1
+        if updates == cfg.cma_x:
+            h[1, 1] = np.conj(h[0, 0][::-1])
+            h[1, 0] = -np.conj(h[0, 1][::-1])
+    return out
+
+
+# FREQUENCY OFFSET
+def frequency(y, cfg):
+    if not cfg.foe_en:
+        return y
+    p = cfg.p
+    blocks = y.shape[1] // p
+    out = np.empty_like(y[:, :blocks * p])
+    est, acc, dw, start = 0.0, 0.0, 0.0, 0.0
+    prev = y[:, :1]
+    k = np.arange(p)
+    for b in range(blocks):
+        block = y[:, b * p:(b + 1) * p]
+        out[:, b * p:(b + 1) * p] = block * np.exp(-1j * (start + (k + 1) * dw))
+        diff = block * np.conj(np.concatenate([prev, block[:, :-1]], axis=1))
+        acc += np.sum(diff ** 4)
+        prev = block[:, -1:]
+        if (b + 1) % cfg.foe_win == 0:
+            new = np.angle(acc)
+            est += cfg.foe_avg * np.angle(np.exp(1j * (new - est)))
+            acc = 0.0
+        start += p * dw
+        dw = est / 4
+    return out
+
+
+# CARRIER PHASE
+def carrier(y, cfg):
+    """Parallel DPLL per polarization: block-start phase plus Kp times a prefix sum of lane errors.
+
+    The integral path acts on the block mean of the linearised error sum, l blocks late.
+    """
+    p = cfg.p
+    blocks = y.shape[1] // p
+    out = np.empty_like(y[:, :blocks * p])
+    quarter = np.pi / 2
+    k = np.arange(p)
+    weights = 1 - cfg.kp * (p - 1 - k)
+    for pol in range(2):
+        theta = np.angle(y[pol, :blocks * p])
+        psi, freq = 0.0, 0.0
+        sums = [0.0] * cfg.integral_blocks
+        for b in range(blocks):
+            new_freq = freq + cfg.ki * sums[-cfg.integral_blocks] / p
+            eps = np.mod(theta[b * p:(b + 1) * p] - k * freq - psi, quarter) - quarter / 2
+            lane = psi + cfg.kp * np.cumsum(eps) + (k + 1) * new_freq
+            sums.append(float(np.sum(weights * eps)))
+            out[pol, b * p:(b + 1) * p] = y[pol, b * p:(b + 1) * p] * np.exp(-1j * lane)
+            psi = psi + cfg.kp * eps.sum() + p * new_freq
+            freq = new_freq
+    return out
+
+
+# PILOTS AND DECISIONS
+def resolve_quadrant(z, pilot_sym, first_index, spacing):
+    """Rotate each pilot period by the quadrant that two successive pilots agree on."""
+    out = z.copy()
+    index = first_index + np.arange(len(z))
+    where = np.nonzero(index % spacing == 0)[0]
+    rot, last = 0, None
+    for n, pos in enumerate(where):
+        r = int(np.round(np.angle(z[pos] / pilot_sym[n]) / (np.pi / 2))) % 4
+        if r == last:
+            rot = r
+        last = r
+        end = where[n + 1] if n + 1 < len(where) else len(z)
+        out[pos:end] = z[pos:end] * (-1j) ** rot
+    return out
+
+
+def hard_bits(z, mod):
+    if mod == "qpsk":
+        return np.stack([(z.real < 0), (z.imag < 0)], axis=-1).astype(np.int64)
+    inner_re = np.abs(z.real) * np.sqrt(10) < 2
+    inner_im = np.abs(z.imag) * np.sqrt(10) < 2
+    return np.stack([(z.real < 0), (z.imag < 0), inner_re, inner_im], axis=-1).astype(np.int64)
+
+
+def align(z, sym, probe=256):
+    """Offset of a recovered stream in the transmitted one, by correlation over all quadrants."""
+    ref = sym
+    corr = np.abs(np.correlate(np.sign(ref.real) + 1j * np.sign(ref.imag),
+                               np.sign(z[:probe].real) + 1j * np.sign(z[:probe].imag), mode="valid"))
+    return int(np.argmax(corr))
+
+
+def run(chan_out, cfg):
+    """Bit errors and bits counted per polarization.
+
+    Left out against the RTL: fixed-point arithmetic, fractional deskew, loss of signal,
+    the equalizer's error delay and four-block gradient sampling, the timing loop's
+    pipeline beyond a few blocks, V&V, configuration epochs and the pilot search (the
+    pilot grid comes from the transmitted stream, the quadrant from received pilots).
+    """
+    lanes = [chan_out.lanes[name] for name in ("xi", "xq", "yi", "yq")]
+    x = front_end(lanes)
+    x = overlap_save(x, cfg.p, cd_response(cfg.cd_t2, 2 * cfg.p + OVERLAP, cfg.ppm))
+    x, _ = timing(x, cfg)
+    y = equalizer(x, cfg)
+    y = frequency(y, cfg)
+    z = carrier(y, cfg)
+    start = cfg.skip_blocks * cfg.p
+    result = []
+    for pol in range(2):
+        stream = z[pol, start:]
+        tx = chan_out.sym[pol]
+        offset = align(stream, tx)
+        stream = stream[:len(tx) - offset]
+        pilots = tx[offset:offset + len(stream)][chan_out.pilot[offset:offset + len(stream)]]
+        fixed = resolve_quadrant(stream, pilots, offset, cfg.spacing)
+        bits = hard_bits(fixed, cfg.mod)
+        ref = chan_out.bits[pol, offset:offset + len(fixed), :bits.shape[1]]
+        # The quadrant is known once two pilots agree
+        data = ~chan_out.pilot[offset:offset + len(fixed)]
+        data[:2 * cfg.spacing] = False
+        errors = int((bits[data] != ref[data]).sum())
+        result.append((errors, int(data.sum()) * bits.shape[1]))
+    return result

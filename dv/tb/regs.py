@@ -1,0 +1,105 @@
+ID_VALUE = 0x53564C01
+
+# ADDRESSES
+ID = 0x000
+BUILD = 0x004
+LATENCY = 0x008
+CTRL = 0x010
+STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_ENABLE = 0x01C
+MODE = 0x040
+FE_DESKEW = 0x044
+FE_CTRL = 0x048
+FE_AGC_TARGET = 0x04C
+CD_CTRL = 0x050
+TL_CTRL = 0x054
+EQ_CTRL = 0x058
+EQ_CMA_LEN = 0x05C
+FOE_CTRL = 0x060
+FOE_DW = 0x064
+CPR_CTRL = 0x068
+PILOT_CTRL = 0x06C
+DEMAP_CTRL = 0x070
+SNAP_FE_AGC = 0x100
+SNAP_FE = 0x104
+SNAP_TL = 0x108
+SNAP_TL_FREQ = 0x10C
+SNAP_EB_FILL = 0x110
+SNAP_EB_WR_LO = 0x114
+SNAP_EB_WR_HI = 0x118
+SNAP_EB_RD_LO = 0x11C
+SNAP_EB_RD_HI = 0x120
+SNAP_EQ = 0x124
+SNAP_FOE = 0x128
+SNAP_CPR = 0x12C
+SNAP_PILOT = 0x130
+SNAP_PILOT_ERR = 0x134
+SNAP_PILOT_SLIP = 0x138
+SNAP_DROP = 0x13C
+SNAP_NOISE = 0x140
+COEF_BASE = 0x400
+
+# CTRL AND STATUS BITS
+COMMIT = 1 << 0
+SWAP = 1 << 1
+RELOCK = 1 << 2
+SNAPSHOT = 1 << 3
+COMMIT_PENDING = 1 << 0
+SWAP_PENDING = 1 << 1
+ACTIVE_BANK = 1 << 2
+BANK_IN_USE = 1 << 3
+EPOCH = 1 << 4
+
+
+def fields(**values):
+    """Pack named fields of one register: name=(value, lsb)."""
+    word = 0
+    for value, lsb in values.values():
+        word |= int(value) << lsb
+    return word
+
+
+def lat_pilot(p):
+    return -(-256 // p) + 4
+
+
+def latency(p):
+    return 10 + 40 + 10 + 2 + 10 + 8 + 36 + lat_pilot(p) + 6
+
+
+def frame_len(p):
+    return 2 * p + 64
+
+
+def reset_values(p):
+    """Reset value and writable mask of every register but the coefficient window."""
+    n = frame_len(p)
+    small = p == 32
+    rw = {
+        MODE: (0, 0x3),
+        FE_DESKEW: (0, 0x1F1F1F1F),
+        FE_CTRL: (fields(dc_en=(1, 0), dc_shift=(4, 4), agc_en=(1, 8), agc_shift=(4, 12)), 0xF1F1),
+        FE_AGC_TARGET: (32768, 0xFFFF),
+        CD_CTRL: (1, 0x1),
+        TL_CTRL: (fields(acq_en=(1, 0), acq_log2=(7, 4), kp=(8 if small else 11, 8), ki=(6 if small else 9, 16)),
+                  0x1F1FF1),
+        EQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), mu_cma=(12, 8), mu_dd=(12, 16)), 0x1F1F03),
+        EQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
+        FOE_CTRL: (fields(en=(1, 0), win=(4, 8), avg=(3, 16)), 0xF0F01),
+        FOE_DW: (0, 0xFFFF),
+        CPR_CTRL: (fields(vv_en=(0, 0), dpll_en=(1, 1), l2=(0, 2), vv_n=(8, 8), kp=(5 if small else 6, 16), ki=(10, 24)),
+                   0x1F0F1F07),
+        PILOT_CTRL: (fields(spacing=(64, 0), lock=(4, 12), err=(8, 16), diff=(0, 24)), 0x13FF1FF),
+        DEMAP_CTRL: (6, 0xF),
+        IRQ_ENABLE: (0, 0xF),
+    }
+    ro = {
+        ID: ID_VALUE,
+        BUILD: p | (n << 8),
+        LATENCY: latency(p),
+        STATUS: 0,
+    }
+    for addr in range(SNAP_FE_AGC, SNAP_NOISE + 4, 4):
+        ro[addr] = 0
+    return rw, ro

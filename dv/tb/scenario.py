@@ -1,0 +1,237 @@
+import os
+from dataclasses import dataclass
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+from chan import channel
+from tb import check, regs
+from tb.top_env import BOUNDARIES, LAT_DEMAP, EpochProbe, TopEnv
+
+
+@dataclass
+class TopSettings:
+    seed: int = 1
+    blocks: int = 5000  # ADC clocks of channel stream
+    cd_t2: float = 1.5
+    ppm: float = 300.0
+    rotation_deg: float = 30.0
+    freq_offset: float = 1e-3  # cycles per symbol
+    linewidth_t: float = 2e-5
+    snr_db: float = 16.0
+    spacing: int = 64
+    lock_limit: int = 6000  # cycles allowed from the commit to lock
+    poll: int = 128  # cycles between lock polls
+    check_cycles: int = 600  # cycles of output compared after lock
+    settle: int = 128  # cycles between lock and the compared window
+    cma_x: int = 32  # X-only CMA updates, shortened to keep the simulation short
+    cma_xy: int = 32
+
+
+def top_p(dut):
+    return len(dut.adc_xi_i) // 16
+
+
+def channel_config(p, s):
+    return channel.ChannelConfig(
+        p=p, mod="qpsk", spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm,
+        rotation=channel.rotation_matrix(np.deg2rad(s.rotation_deg)),
+        freq_offset=s.freq_offset, linewidth_t=s.linewidth_t, snr_db=s.snr_db)
+
+
+# COVER POINTS
+@CoverPoint("top.stall_burst", bins=list(range(1, 5)))
+def cover_stall(length):
+    pass
+
+
+@CoverPoint("top.eb_idle_in_window", bins=[True, False])
+def cover_idle(seen):
+    pass
+
+
+@CoverPoint("top.pol_map", bins=["direct", "swapped"])
+def cover_pol_map(kind):
+    pass
+
+
+def export_coverage(name):
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = os.path.dirname(results) if results else "."
+    coverage_db.export_to_xml(os.path.join(folder, f"coverage_{name}.xml"))
+
+
+class ValidProbe:
+    """Cycles with a valid EB output block."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            try:
+                if int(dut.rst_n.value) and (int(dut.eb_side.value) >> 1) & 1:
+                    self.cycles.append(self.env.cycle)
+            except ValueError:
+                continue
+
+    def idles(self):
+        if not self.cycles:
+            return 0
+        return self.cycles[-1] - self.cycles[0] + 1 - len(self.cycles)
+
+    def count_until(self, cycle):
+        return int(np.searchsorted(self.cycles, cycle, side="right"))
+
+
+class StallPlan:
+    """Short tready bursts that stay within the output FIFO, at random cycles."""
+
+    def __init__(self, env, rng, bursts, spread, max_len=4):
+        self.env = env
+        self.plan = sorted((int(rng.integers(spread)), int(rng.integers(1, max_len + 1))) for _ in range(bursts))
+
+    def total(self):
+        return sum(length for _, length in self.plan)
+
+    async def run(self):
+        start = self.env.cycle
+        sink = self.env.sink
+        for at, length in self.plan:
+            while self.env.cycle < start + at:
+                await RisingEdge(self.env.dut.clk_i)
+            sink.pause = True
+            await self.env.clocks(length)
+            sink.pause = False
+            cover_stall(length)
+
+
+EQ_DD = 2  # equalizer sequence state of decision-directed tracking
+
+
+def locked_snapshot(snap):
+    """Timing locked, both pilot searches locked and the equalizer in DD-LMS."""
+    return snap["tl_lock"] and all(snap["pilot_lock"]) and snap[regs.SNAP_EQ] & 7 == EQ_DD
+
+
+async def program(env, s):
+    """Load the CD set into the inactive bank, unless there is no dispersion, and commit."""
+    if s.cd_t2:
+        await env.load_coefficients(channel.cd_coefficients(s.cd_t2, env.p, ppm=s.ppm))
+        await env.write(regs.CD_CTRL, 0)
+    await env.write(regs.PILOT_CTRL, (await env.read(regs.PILOT_CTRL) & ~0x1FF) | s.spacing)
+    await env.write(regs.EQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
+    commit_cycle = env.cycle
+    await env.commit(swap=bool(s.cd_t2))
+
+    # The rate estimator works on the CD output, so acquisition restarts once the set is in use
+    await env.write(regs.CTRL, regs.RELOCK)
+    return commit_cycle
+
+
+async def bring_up(dut, s, log):
+    """Reset, start the channel, load CD coefficients, commit, and wait for lock."""
+    p = top_p(dut)
+    env = TopEnv(dut, p, seed=s.seed)
+    chan_out = channel.run(channel_config(p, s), s.blocks, seed=s.seed)
+    epochs = EpochProbe(env)
+    valid = ValidProbe(env)
+    await env.start()
+    env.load(chan_out)
+
+    commit_cycle = await program(env, s)
+
+    locked = None
+    while env.cycle < commit_cycle + s.lock_limit:
+        await env.clocks(s.poll)
+        snap = await env.snapshot()
+        log.info("cycle %d: timing lock %d, pilot lock %s, EQ state %d, EB fill %d", env.cycle, snap["tl_lock"],
+                 snap["pilot_lock"], snap[regs.SNAP_EQ] & 7, snap[regs.SNAP_EB_FILL] & 0x3FF)
+        if locked_snapshot(snap):
+            locked = snap
+            break
+    if locked is None:
+        snap = await env.snapshot()
+        raise AssertionError(f"no lock within {s.lock_limit} cycles: timing {snap['tl_lock']}, "
+                             f"pilot {snap['pilot_lock']}, EQ state {snap[regs.SNAP_EQ] & 7}")
+    log.info("locked at cycle %d, %d cycles after the commit", env.cycle, env.cycle - commit_cycle)
+    await env.clocks(s.settle)
+    return env, chan_out, epochs, valid
+
+
+def output_streams(env, beats):
+    """Hard bits, LLRs and pilot flags per polarization, concatenated over the beats."""
+    p = env.p
+    llr = check.decode_llr([b.tdata for b in beats], p)
+    flags, fmt = check.decode_flags([b.tuser for b in beats], p)
+    llr = llr.reshape(-1, 2, 4)  # symbol, pol, slot
+    flags = flags.reshape(-1, 2)
+    return llr, flags, fmt
+
+
+def check_qpsk_stream(env, chan_out, beats, spacing, log):
+    """Equality of hard decisions with the transmitted bits, LLR rules and pilot flags."""
+    llr, flags, fmt = output_streams(env, beats)
+    assert (fmt == 0).all(), "beat format is not QPSK"
+    used = llr[:, :, :2]
+    assert (used != 0).all(), f"{int((used == 0).sum())} zero LLRs in slots 0 and 1"
+    assert (llr[:, :, 2:] == 0).all(), "unused QPSK slots are not zero"
+
+    hard = check.hard_bits(used)
+    tx_codes = [check.symbol_codes(chan_out.bits[pol]) for pol in range(2)]
+    offsets = []
+    for pol in range(2):
+        out_codes = check.symbol_codes(hard[:, pol])
+        match = {src: check.find_alignment(out_codes, tx_codes[src]) for src in range(2)}
+        src = 0 if match[0] else 1 if match[1] else None
+        assert src is not None, f"output polarization {pol} matches no transmitted stream"
+        assert len(match[src]) == 1, f"ambiguous alignment of polarization {pol}: {match[src]}"
+        cover_pol_map("direct" if src == pol else "swapped")
+        assert src == pol, f"output polarization {pol} carries transmitted polarization {src}"
+        offset = match[src][0]
+        errors, span = check.compare(hard[:, pol], chan_out.bits[src][:, :2], offset)
+        assert span == len(hard), "channel stream shorter than the output"
+        assert len(errors) == 0, (f"polarization {pol}: {len(errors)} symbol errors in {span}, "
+                                  f"first at output symbol {errors[0]}")
+        index = offset + np.arange(span)
+        expect_flags = index % spacing == 0
+        wrong = np.nonzero(flags[:, pol] != expect_flags)[0]
+        assert len(wrong) == 0, f"polarization {pol}: pilot flag wrong at output symbol {wrong[0]}"
+        offsets.append(offset)
+        log.info("polarization %d aligned at transmitted symbol %d, %d symbols equal", pol, offset, span)
+    return offsets
+
+
+def check_unit_delays(p, delays):
+    """Each unit's passage against its budget; the EB may add residency to its two cycles."""
+    budget = {name: lat for name, _, _, lat in BOUNDARIES if lat is not None}
+    budget["pilot"] = regs.lat_pilot(p)
+    budget["out"] = LAT_DEMAP
+    wrong = {name: (delays[name], want) for name, want in budget.items()
+             if delays[name] != want and not (name == "eb" and delays[name] > want)}
+    assert not wrong, f"unit delays (measured, budget) differ: {wrong}"
+
+
+async def measure_latency(env, epochs, log):
+    """Commit without a change and measure the epoch's way through the chain."""
+    before = {name: len(v) for name, v in epochs.changes.items()}
+    await env.commit()
+    await env.clocks(8)
+    for name, count in before.items():
+        assert len(epochs.changes[name]) == count + 1, f"epoch change seen {len(epochs.changes[name]) - count} times at {name}"
+    measured = epochs.latency()
+    register = await env.read(regs.LATENCY)
+    delays = epochs.unit_delays()
+    log.info("latency measured %d, register %d, per unit %s", measured, register, delays)
+    check_unit_delays(env.p, delays)
+    assert measured == register == regs.latency(env.p), \
+        f"latency measured {measured}, register {register}, budget {regs.latency(env.p)}"
+    return measured
