@@ -7,8 +7,13 @@ FILELIST := rtl/svl.f
 TOP := svl_top
 BUILDS := 32 96
 
+# Tests in TESTS run in CI; LONG_TESTS (target sweeps) get the same rules but
+# run only by name.
 TESTS :=
+LONG_TESTS :=
 -include $(sort $(wildcard dv/tests/*.mk))
+ALL_TESTS := $(TESTS) $(LONG_TESTS)
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f rtl/*/*.f dv/tb/*.sv dv/tb/*.f)
 include tools/sim.mk
 include tools/elab.mk
 
@@ -43,7 +48,7 @@ lint-slang-%:
 vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
 
 define verilator_build
-$(BUILD)/verilator/$(call vkey,$(1))/.built:
+$(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
 	@mkdir -p $$(@D)
 	$(PYTHON) dv/run_verilator.py build --top $($(1)_TOP) --build $$(@D) \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
@@ -61,9 +66,9 @@ sim-verilator-$(1): $(BUILD)/verilator/$(call vkey,$(1))/.built
 	@$(PYTHON) dv/check_results.py $(BUILD)/verilator/$(1)/results.xml
 endef
 
-$(foreach t,$(TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
+$(foreach t,$(ALL_TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
   $(eval vbuilt_$(call vkey,$(t)) := 1)$(eval $(call verilator_build,$(t)))))
-$(foreach t,$(TESTS),$(eval $(call verilator_test,$(t))))
+$(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 
 test-%: sim-poppy-% sim-verilator-%
 	@true
