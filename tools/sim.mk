@@ -1,8 +1,8 @@
 # Simulation with Poppy: cocotb tests and the assertion-checked runs.
 
 POPPY ?= poppy
-COCOTB_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
-COCOTB_GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+COCOTB_VPI := $(shell cocotb-config --lib-name-path vpi icarus)
+COCOTB_GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
 
 # A failed assertion or $$error makes the simulator exit 1; a failed cocotb test
 # does not, so the results file is read as well.
@@ -23,4 +23,4 @@ sim-poppy-$(1):
 	@$(PYTHON) dv/check_results.py $(BUILD)/poppy/$(1)/results.xml
 endef
 
-$(foreach t,$(TESTS),$(eval $(call poppy_test,$(t))))
+$(foreach t,$(ALL_TESTS),$(eval $(call poppy_test,$(t))))
