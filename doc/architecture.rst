@@ -60,7 +60,9 @@ Block sideband
 
 Every data bus travels with a sideband struct. ``side_t`` carries ``valid`` and
 ``epoch``. After the equalizer ``sym_side_t`` adds ``mode``, the equalizer error
-wanted for that block (``ERR_NONE``, ``ERR_CMA``, ``ERR_RDE`` or ``ERR_DD``).
+wanted for that block (``ERR_NONE``, ``ERR_CMA``, ``ERR_RDE`` or ``ERR_DD``), and
+``usable``, set once the equalizer has left its X-only phase. The frequency
+offset estimator waits for ``usable`` before it acquires.
 
 - Before the EB ``valid`` is high on every cycle once the front end has filled
   after reset. After the EB it drops for single idle cycles. The EB never emits
@@ -183,6 +185,9 @@ earlier (``D_RET = LAT_FOE + LAT_CPR_ERR``), and ``err_side_o`` carries that
 block's valid and epoch. The error is expressed in the equalizer output frame
 (rotated back by the CPR and FOE phases), and the equalizer update is
 ``h += mu * sum(e * conj(x))``, so ``e`` has the sign of "wanted minus actual".
+A tap update formed from errors that pair with input block k takes effect at
+input block k + 64 counted in valid blocks, so idles never change which blocks
+see the new taps.
 
 Frequency offset estimator output
 ---------------------------------

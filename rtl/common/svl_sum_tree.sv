@@ -1,0 +1,55 @@
+// Pipelined signed adder tree that reduces its inputs by four in every register stage.
+module svl_sum_tree #(
+    parameter int N = 8,
+    parameter int IN_W = 16,
+    parameter int OUT_W = 20,
+    parameter int STAGES = 2,
+    localparam int GROUP = 4 ** STAGES,
+    localparam int OUT_N = (N + GROUP - 1) / GROUP
+) (
+    input  logic                        clk_i,
+    input  logic                        en_i,   // all stages shift together
+    input  logic [    N-1:0][ IN_W-1:0] d_i,
+    output logic [OUT_N-1:0][OUT_W-1:0] sum_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int M = GROUP * OUT_N;
+
+  logic [M-1:0][OUT_W-1:0] padded;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      padded[i] = OUT_W'($signed(d_i[i]));
+    end
+    for (int i = N; i < M; i++) begin
+      padded[i] = '0;
+    end
+  end
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int COUNT = M / (4 ** (s + 1));
+    logic [4*COUNT-1:0][OUT_W-1:0] in;
+    logic [  COUNT-1:0][OUT_W-1:0] sum_q;
+
+    if (s == 0) begin : g_first
+      assign in = padded;
+    end else begin : g_next
+      assign in = g_stage[s-1].sum_q;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        for (int k = 0; k < COUNT; k++) begin
+          sum_q[k] <= (in[4*k] + in[4*k+1]) + (in[4*k+2] + in[4*k+3]);
+        end
+      end
+    end
+  end
+
+  assign sum_o = g_stage[STAGES-1].sum_q;
+
+  `SVL_ASSERT_INIT(a_widths, OUT_W >= IN_W && STAGES >= 1)
+
+endmodule

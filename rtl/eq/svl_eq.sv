@@ -1,0 +1,280 @@
+// 2x2 adaptive T/2 equalizer with block-averaged delayed gradient.
+module svl_eq
+  import svl_pkg::*;
+  import svl_eq_pkg::*;
+#(
+    parameter  int P   = 32,
+    localparam int EP  = 2 * P,
+    localparam int EP4 = P / 4
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                restart_i,
+    input  cfg_eq_t             cfg_i,
+    input  mod_e                mod_i,
+    input  smp_t      [ EP-1:0] x_i,
+    input  smp_t      [ EP-1:0] y_i,
+    input  side_t               side_i,
+    output sym_t      [  P-1:0] x_o,
+    output sym_t      [  P-1:0] y_o,
+    output sym_side_t           side_o,
+    input  sym_t      [EP4-1:0] err_x_i,
+    input  sym_t      [EP4-1:0] err_y_i,
+    input  side_t               err_side_i,
+    input  logic      [    1:0] err_phase_i,
+    output stat_eq_t            stat_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int WIN = EP + HIST;
+  localparam int DL_W = 2 * WIN * $bits(smp8_t);
+  localparam int DL_AW = $clog2(DL_DEPTH);
+  // The word of a block is written one cycle after it arrives and read DL_DELAY - 1 cycles later.
+  localparam int DL_READ_AHEAD = DL_DEPTH - (DL_DELAY - 1);
+  localparam int OUT_PIPE = LAT_EQ - 5;
+  localparam int SIDE_PIPE = LAT_EQ - 2;
+  localparam int CTL_PIPE = 5;  // delay-line read-out to accumulation
+
+  function automatic logic [7:0] to8(logic [SMP_W-1:0] v);
+    logic signed [SMP_W-2:0] value;
+    value = (SMP_W - 1)'(((SMP_W + 1)'($signed(v)) + (SMP_W + 1)'(2)) >>> 2);
+    return (value > 127) ? 8'd127 : value[7:0];
+  endfunction
+
+  // INPUT WINDOW
+  logic  [SEQ_W-1:0] in_seq;
+  logic  [SEQ_W-1:0] seq1_q;
+  smp_t  [ HIST-1:0] hist_x_q;
+  smp_t  [ HIST-1:0] hist_y_q;
+  smp_t  [  WIN-1:0] win_x_q;
+  smp_t  [  WIN-1:0] win_y_q;
+  side_t             side1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_x_q <= '0;
+      hist_y_q <= '0;
+      side1_q  <= '0;
+    end else begin
+      if (side_i.valid) begin
+        hist_x_q <= x_i[EP-1-:HIST];
+        hist_y_q <= y_i[EP-1-:HIST];
+      end
+      side1_q <= side_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    win_x_q <= {x_i, hist_x_q};
+    win_y_q <= {y_i, hist_y_q};
+    seq1_q  <= in_seq;
+  end
+
+  // FILTERS
+  tap_bank_t    tap;
+  eq_phase_e    phase;
+  sym_t [P-1:0] fir_x;
+  sym_t [P-1:0] fir_y;
+
+  svl_eq_fir #(
+      .P(P)
+  ) u_fir_x (
+      .clk_i  (clk_i),
+      .a_i    (win_x_q),
+      .b_i    (win_y_q),
+      .tap_a_i(tap[F_XX]),
+      .tap_b_i(tap[F_XY]),
+      .y_o    (fir_x)
+  );
+
+  svl_eq_fir #(
+      .P(P)
+  ) u_fir_y (
+      .clk_i  (clk_i),
+      .a_i    (win_x_q),
+      .b_i    (win_y_q),
+      .tap_a_i(tap[F_YX]),
+      .tap_b_i(tap[F_YY]),
+      .y_o    (fir_y)
+  );
+
+  svl_pipe #(
+      .WIDTH(2 * P * $bits(sym_t)),
+      .DEPTH(OUT_PIPE)
+  ) u_out_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({fir_y, fir_x}),
+      .q_o   ({y_o, x_o})
+  );
+
+  // OUTPUT SIDEBAND
+  // Mode and usable come from the phase whose taps filter the block.
+  sym_side_t side2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side2_q <= '{valid: 1'b0, epoch: 1'b0, mode: ERR_NONE, usable: 1'b0};
+    end else begin
+      side2_q.valid  <= side1_q.valid;
+      side2_q.epoch  <= side1_q.epoch;
+      side2_q.mode   <= !side1_q.valid ? ERR_NONE : (phase == PH_DD) ? ERR_DD : ERR_CMA;
+      side2_q.usable <= phase != PH_CMA_X;
+    end
+  end
+
+  svl_pipe #(
+      .WIDTH($bits(sym_side_t)),
+      .DEPTH(SIDE_PIPE),
+      .RESET(1'b1)
+  ) u_side_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (side2_q),
+      .q_o   (side_o)
+  );
+
+  // GRADIENT DELAY LINE
+  logic  [DL_AW-1:0] wr_addr_q;
+  smp8_t [  WIN-1:0] dl_x_in;
+  smp8_t [  WIN-1:0] dl_y_in;
+  smp8_t [  WIN-1:0] dl_x;
+  smp8_t [  WIN-1:0] dl_y;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_addr_q <= '0;
+    end else begin
+      wr_addr_q <= wr_addr_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < WIN; n++) begin
+      dl_x_in[n] = '{re: to8(win_x_q[n].re), im: to8(win_x_q[n].im)};
+      dl_y_in[n] = '{re: to8(win_y_q[n].re), im: to8(win_y_q[n].im)};
+    end
+  end
+
+  svl_ram_1r1w #(
+      .DEPTH(DL_DEPTH),
+      .WIDTH(DL_W)
+  ) u_delay_line (
+      .clk_i  (clk_i),
+      .we_i   (1'b1),
+      .waddr_i(wr_addr_q),
+      .wdata_i({dl_y_in, dl_x_in}),
+      .re_i   (1'b1),
+      .raddr_i(wr_addr_q + DL_AW'(DL_READ_AHEAD)),
+      .rdata_o({dl_y, dl_x})
+  );
+
+  // BLOCK TAGS
+  // Restart clears every live bit, so no block from before it reaches the taps.
+  eq_tag_t [DL_TAG_DEPTH-1:0] tag_q;
+  logic    [DL_TAG_DEPTH-1:0] live_q;
+
+  always_ff @(posedge clk_i) begin
+    tag_q <= {tag_q[DL_TAG_DEPTH-2:0], eq_tag_t'{side1_q.valid, side1_q.epoch, phase, seq1_q}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (restart_i) begin
+      live_q <= '0;
+    end else begin
+      live_q <= {live_q[DL_TAG_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  // ERROR RETURN
+  sym_t  [EP4-1:0] err_x_q;
+  sym_t  [EP4-1:0] err_y_q;
+  logic  [    1:0] err_phase_q;
+  side_t           err_side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_side_q <= '0;
+    end else begin
+      err_side_q <= err_side_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_x_q     <= err_x_i;
+    err_y_q     <= err_y_i;
+    err_phase_q <= err_phase_i;
+  end
+
+  // GRADIENTS
+  grad_t [FILTERS-1:0][EQ_TAPS-1:0] grad;
+
+  svl_eq_grad #(
+      .P(P)
+  ) u_grad_x (
+      .clk_i   (clk_i),
+      .a_i     (dl_x),
+      .b_i     (dl_y),
+      .err_i   (err_x_q),
+      .phase_i (err_phase_q),
+      .grad_a_o(grad[F_XX]),
+      .grad_b_o(grad[F_XY])
+  );
+
+  svl_eq_grad #(
+      .P(P)
+  ) u_grad_y (
+      .clk_i   (clk_i),
+      .a_i     (dl_x),
+      .b_i     (dl_y),
+      .err_i   (err_y_q),
+      .phase_i (err_phase_q),
+      .grad_a_o(grad[F_YX]),
+      .grad_b_o(grad[F_YY])
+  );
+
+  // Sideband and tag follow the gradient pipeline to the accumulation stage.
+  side_t   [CTL_PIPE-1:0] ctl_side_q;
+  eq_tag_t [CTL_PIPE-1:0] ctl_tag_q;
+  logic    [CTL_PIPE-1:0] ctl_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_side_q <= '0;
+      ctl_tag_q  <= '0;
+      ctl_live_q <= '0;
+    end else begin
+      ctl_side_q <= {ctl_side_q[CTL_PIPE-2:0], err_side_q};
+      ctl_tag_q  <= {ctl_tag_q[CTL_PIPE-2:0], tag_q[DL_TAG_DEPTH-1]};
+      ctl_live_q <= restart_i ? '0 : {ctl_live_q[CTL_PIPE-2:0], live_q[DL_TAG_DEPTH-1]};
+    end
+  end
+
+  // ADAPTATION
+  svl_eq_adapt u_adapt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .restart_i (restart_i),
+      .cfg_i     (cfg_i),
+      .mod_i     (mod_i),
+      .in_valid_i(side_i.valid),
+      .in_seq_o  (in_seq),
+      .err_side_i(ctl_side_q[CTL_PIPE-1]),
+      .live_i    (ctl_live_q[CTL_PIPE-1]),
+      .tag_i     (ctl_tag_q[CTL_PIPE-1]),
+      .grad_i    (grad),
+      .tap_o     (tap),
+      .phase_o   (phase),
+      .stat_o    (stat_o)
+  );
+
+  `SVL_ASSERT_INIT(a_delay_fits, DL_DELAY - 1 < DL_DEPTH && P % 4 == 0)
+  `SVL_ASSERT(a_err_valid_pairs,
+              !live_q[DL_TAG_DEPTH-1] || err_side_q.valid == tag_q[DL_TAG_DEPTH-1].valid, clk_i,
+              rst_ni)
+  `SVL_ASSERT_KNOWN(a_side_known, side_o.valid, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,137 @@
+// One butterfly output: two 15-tap T/2 filters summed into P symbols.
+module svl_eq_fir
+  import svl_pkg::*;
+  import svl_eq_pkg::*;
+#(
+    parameter  int P   = 32,
+    localparam int WIN = 2 * P + HIST
+) (
+    input  logic               clk_i,
+    input  smp_t [    WIN-1:0] a_i,      // window of the first input, oldest first
+    input  smp_t [    WIN-1:0] b_i,
+    input  tap_t [EQ_TAPS-1:0] tap_a_i,
+    input  tap_t [EQ_TAPS-1:0] tap_b_i,
+    output sym_t [      P-1:0] y_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int TERMS = 2 * EQ_TAPS;
+  localparam int PARTS = 2;  // partial sums left by the tree
+  localparam int ROUND_W = ACC_W - OUT_SHIFT;
+
+  // Three multiplies per complex product: k1 = xr*(hr+hi) is shared by both parts,
+  // re = k1 - hi*(xr+xi) and im = k1 + hr*(xi-xr), which equal the four-multiply
+  // results exactly.
+  typedef struct packed {
+    logic signed [SMP_W:0] sum;   // xr + xi
+    logic signed [SMP_W:0] diff;  // xi - xr
+  } pre_t;
+
+  function automatic pre_t pre(smp_t x);
+    pre_t r;
+    r.sum  = (SMP_W + 1)'($signed(x.re)) + (SMP_W + 1)'($signed(x.im));
+    r.diff = (SMP_W + 1)'($signed(x.im)) - (SMP_W + 1)'($signed(x.re));
+    return r;
+  endfunction
+
+  function automatic logic [2*PROD_W-1:0] mul(tap_t h, logic signed [TAP_W:0] h_sum,
+                                              logic signed [SMP_W-1:0] x_re, pre_t x_pre);
+    logic signed [TAP_W+SMP_W+1:0] k1;
+    logic signed [TAP_W+SMP_W+1:0] re;
+    logic signed [TAP_W+SMP_W+1:0] im;
+    k1 = x_re * h_sum;
+    re = k1 - $signed(h.im) * x_pre.sum + (1 <<< (PROD_SHIFT - 1));
+    im = k1 + $signed(h.re) * x_pre.diff + (1 <<< (PROD_SHIFT - 1));
+    return {PROD_W'(re >>> PROD_SHIFT), PROD_W'(im >>> PROD_SHIFT)};
+  endfunction
+
+  function automatic logic [SYM_W-1:0] round_sat(logic [PARTS-1:0][ACC_W-1:0] part);
+    logic signed [  ACC_W-1:0] total;
+    logic signed [ROUND_W-1:0] value;
+    total = $signed(part[0]) + $signed(part[1]) + ACC_W'(1 << (OUT_SHIFT - 1));
+    value = ROUND_W'(total >>> OUT_SHIFT);
+    if (value > ROUND_W'((1 << (SYM_W - 1)) - 1)) begin
+      return {1'b0, {(SYM_W - 1) {1'b1}}};
+    end else if (value < -ROUND_W'(1 << (SYM_W - 1))) begin
+      return {1'b1, {(SYM_W - 1) {1'b0}}};
+    end
+    return value[SYM_W-1:0];
+  endfunction
+
+  // PRE-ADDERS
+  logic signed [EQ_TAPS-1:0][TAP_W:0] sum_a;
+  logic signed [EQ_TAPS-1:0][TAP_W:0] sum_b;
+  pre_t [WIN-1:0] pre_a;
+  pre_t [WIN-1:0] pre_b;
+
+  always_comb begin
+    for (int t = 0; t < EQ_TAPS; t++) begin
+      sum_a[t] = (TAP_W + 1)'($signed(tap_a_i[t].re)) + (TAP_W + 1)'($signed(tap_a_i[t].im));
+      sum_b[t] = (TAP_W + 1)'($signed(tap_b_i[t].re)) + (TAP_W + 1)'($signed(tap_b_i[t].im));
+    end
+    for (int n = 0; n < WIN; n++) begin
+      pre_a[n] = pre(a_i[n]);
+      pre_b[n] = pre(b_i[n]);
+    end
+  end
+
+  // PRODUCTS
+  // Output j takes sample 2j+1-t for tap t, which is window element 2j+HIST+1-t.
+  logic [P-1:0][TERMS-1:0][PROD_W-1:0] prod_re_q;
+  logic [P-1:0][TERMS-1:0][PROD_W-1:0] prod_im_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < P; j++) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        {prod_re_q[j][t], prod_im_q[j][t]} <= mul(
+            tap_a_i[t], sum_a[t], a_i[2*j+HIST+1-t].re, pre_a[2*j+HIST+1-t]
+        );
+        {prod_re_q[j][EQ_TAPS+t], prod_im_q[j][EQ_TAPS+t]} <= mul(
+            tap_b_i[t], sum_b[t], b_i[2*j+HIST+1-t].re, pre_b[2*j+HIST+1-t]
+        );
+      end
+    end
+  end
+
+  // ADDER TREES
+  logic [P-1:0][PARTS-1:0][ACC_W-1:0] part_re;
+  logic [P-1:0][PARTS-1:0][ACC_W-1:0] part_im;
+
+  for (genvar j = 0; j < P; j++) begin : g_sym
+    svl_sum_tree #(
+        .N     (TERMS),
+        .IN_W  (PROD_W),
+        .OUT_W (ACC_W),
+        .STAGES(2)
+    ) u_tree_re (
+        .clk_i(clk_i),
+        .en_i (1'b1),
+        .d_i  (prod_re_q[j]),
+        .sum_o(part_re[j])
+    );
+
+    svl_sum_tree #(
+        .N     (TERMS),
+        .IN_W  (PROD_W),
+        .OUT_W (ACC_W),
+        .STAGES(2)
+    ) u_tree_im (
+        .clk_i(clk_i),
+        .en_i (1'b1),
+        .d_i  (prod_im_q[j]),
+        .sum_o(part_im[j])
+    );
+  end
+
+  // ROUNDING AND SATURATION
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < P; j++) begin
+      y_o[j].re <= round_sat(part_re[j]);
+      y_o[j].im <= round_sat(part_im[j]);
+    end
+  end
+
+  `SVL_ASSERT_INIT(a_two_parts, (TERMS + 15) / 16 == PARTS)
+
+endmodule

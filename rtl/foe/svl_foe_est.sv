@@ -1,0 +1,402 @@
+// Fourth-power differential frequency estimate, windowed and smoothed.
+module svl_foe_est
+  import svl_pkg::*;
+  import svl_foe_pkg::*;
+#(
+    parameter int P = 32
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               restart_i,
+    input  logic               en_i,
+    input  logic [        3:0] win_log2_i,
+    input  logic [        3:0] avg_shift_i,
+    input  sym_t [      P-1:0] x_i,          // input port of the unit
+    input  sym_t [      P-1:0] y_i,
+    input  logic               valid_i,
+    input  logic               epoch_i,
+    input  logic               usable_i,
+    output logic [PHASE_W-1:0] dw_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int LANES = 2 * P;
+  localparam int TREE_STAGES = 4;
+  localparam int FRONT = 3 + TREE_STAGES;  // valid blocks from input to accumulation
+  localparam int RESULT = 2 + 1 + CORDIC_ITER / 2;  // window sum to CORDIC output
+  localparam int SH_W = $clog2(WSUM_W);
+  localparam int D_W = 2 * SYM_W + 1;
+  localparam int S_W = 2 * D1_W + 1;
+  localparam int Q_W = 2 * S1_W;
+
+  typedef struct packed {
+    logic signed [D1_W-1:0] re;
+    logic signed [D1_W-1:0] im;
+  } d1_t;
+
+  typedef struct packed {
+    logic signed [S1_W-1:0] re;
+    logic signed [S1_W-1:0] im;
+  } s1_t;
+
+  typedef struct packed {
+    logic signed [Q1_W-1:0] re;
+    logic signed [Q1_W-1:0] im;
+  } q1_t;
+
+  typedef struct packed {
+    logic live;    // entered after the last restart
+    logic usable;
+    logic epoch;
+  } flag_t;
+
+  // Window result on its way through normalization and CORDIC.
+  typedef struct packed {
+    logic       valid;
+    logic       load;
+    logic       empty;
+    logic [3:0] avg_shift;
+  } result_t;
+
+  function automatic d1_t diff(sym_t a, sym_t b);
+    logic signed [D_W-1:0] re;
+    logic signed [D_W-1:0] im;
+    d1_t r;
+    re = $signed(a.re) * $signed(b.re) + $signed(a.im) * $signed(b.im) +
+        (D_W'(1) <<< (DIFF_SHIFT - 1));
+    im = $signed(a.im) * $signed(b.re) - $signed(a.re) * $signed(b.im) +
+        (D_W'(1) <<< (DIFF_SHIFT - 1));
+    r.re = D1_W'(re >>> DIFF_SHIFT);
+    r.im = D1_W'(im >>> DIFF_SHIFT);
+    return r;
+  endfunction
+
+  function automatic s1_t square_d(d1_t a);
+    logic signed [S_W-1:0] re;
+    logic signed [S_W-1:0] im;
+    s1_t r;
+    re = $signed(a.re) * $signed(a.re) - $signed(a.im) * $signed(a.im) +
+        (S_W'(1) <<< (SQ_SHIFT - 1));
+    im = (($signed(a.re) * $signed(a.im)) <<< 1) + (S_W'(1) <<< (SQ_SHIFT - 1));
+    r.re = S1_W'(re >>> SQ_SHIFT);
+    r.im = S1_W'(im >>> SQ_SHIFT);
+    return r;
+  endfunction
+
+  function automatic q1_t square_s(s1_t a);
+    logic signed [Q_W-1:0] re;
+    logic signed [Q_W-1:0] im;
+    q1_t r;
+    re = $signed(a.re) * $signed(a.re) - $signed(a.im) * $signed(a.im) +
+        (Q_W'(1) <<< (SQ_SHIFT - 1));
+    im = (($signed(a.re) * $signed(a.im)) <<< 1) + (Q_W'(1) <<< (SQ_SHIFT - 1));
+    r.re = Q1_W'(re >>> SQ_SHIFT);
+    r.im = Q1_W'(im >>> SQ_SHIFT);
+    return r;
+  endfunction
+
+  // Bits below the sign bit that equal it.
+  function automatic logic [SH_W-1:0] redundant(logic [WSUM_W-1:0] v);
+    logic [SH_W-1:0] n;
+    logic            stop;
+    n = '0;
+    stop = 1'b0;
+    for (int i = WSUM_W - 2; i >= 0; i--) begin
+      if (!stop && v[i] == v[WSUM_W-1]) begin
+        n = n + 1'b1;
+      end else begin
+        stop = 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
+  // DIFFERENTIAL PRODUCTS
+  // The whole estimate shifts on valid input blocks only, so an idle cycle never
+  // moves the block from which a new estimate applies.
+  logic             step;
+  sym_t [      1:0] prev_q;  // last symbol of the previous valid block, X and Y
+  d1_t  [LANES-1:0] d1_q;
+
+  assign step = valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_q <= '0;
+    end else if (step) begin
+      prev_q <= {y_i[P-1], x_i[P-1]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      d1_q[0] <= diff(x_i[0], prev_q[0]);
+      d1_q[P] <= diff(y_i[0], prev_q[1]);
+      for (int k = 1; k < P; k++) begin
+        d1_q[k]   <= diff(x_i[k], x_i[k-1]);
+        d1_q[P+k] <= diff(y_i[k], y_i[k-1]);
+      end
+    end
+  end
+
+  // FOURTH POWERS
+  s1_t  [LANES-1:0]           s1_q;
+  logic [LANES-1:0][Q1_W-1:0] q1_re_q;
+  logic [LANES-1:0][Q1_W-1:0] q1_im_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      for (int k = 0; k < LANES; k++) begin
+        q1_t q;
+        s1_q[k] <= square_d(d1_q[k]);
+        q = square_s(s1_q[k]);
+        q1_re_q[k] <= q.re;
+        q1_im_q[k] <= q.im;
+      end
+    end
+  end
+
+  // BLOCK SUM
+  logic [BLK_W-1:0] blk_re;
+  logic [BLK_W-1:0] blk_im;
+
+  svl_sum_tree #(
+      .N     (LANES),
+      .IN_W  (Q1_W),
+      .OUT_W (BLK_W),
+      .STAGES(TREE_STAGES)
+  ) u_tree_re (
+      .clk_i(clk_i),
+      .en_i (step),
+      .d_i  (q1_re_q),
+      .sum_o(blk_re)
+  );
+
+  svl_sum_tree #(
+      .N     (LANES),
+      .IN_W  (Q1_W),
+      .OUT_W (BLK_W),
+      .STAGES(TREE_STAGES)
+  ) u_tree_im (
+      .clk_i(clk_i),
+      .en_i (step),
+      .d_i  (q1_im_q),
+      .sum_o(blk_im)
+  );
+
+  // Restart kills the blocks already inside. The block arriving with it stays live.
+  flag_t [FRONT-1:0] flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= '0;
+    end else begin
+      if (step) begin
+        flag_q <= {flag_q[FRONT-2:0], flag_t'{1'b1, usable_i, epoch_i}};
+      end
+      if (restart_i) begin
+        for (int k = 0; k < FRONT; k++) begin
+          if (k > 0 || !step) flag_q[k].live <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ACCUMULATION STAGE CONFIGURATION
+  flag_t       blk;
+  logic        take;
+  logic        primed_q;
+  logic        epoch_q;
+  logic        en_q;
+  logic  [3:0] win_q;
+  logic  [3:0] avg_q;
+  logic        load_cfg;
+  logic        en_now;
+  logic  [3:0] win_now;
+  logic  [3:0] avg_now;
+
+  assign blk = flag_q[FRONT-1];
+  assign take = step && blk.live;
+  assign load_cfg = take && (!primed_q || blk.epoch != epoch_q);
+  assign en_now = load_cfg ? en_i : en_q;
+  assign win_now = load_cfg ? win_log2_i : win_q;
+  assign avg_now = load_cfg ? avg_shift_i : avg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      primed_q <= 1'b0;
+      epoch_q  <= 1'b0;
+      en_q     <= 1'b0;
+      win_q    <= '0;
+      avg_q    <= '0;
+    end else if (load_cfg) begin
+      primed_q <= 1'b1;
+      epoch_q  <= blk.epoch;
+      en_q     <= en_i;
+      win_q    <= win_log2_i;
+      avg_q    <= avg_shift_i;
+    end
+  end
+
+  // WINDOW
+  // A count of zero means no window is open, after hold and after a full window.
+  est_state_e                 state_q;
+  logic       [WIN_CNT_W-1:0] count_q;
+  logic       [   WSUM_W-1:0] acc_re_q;
+  logic       [   WSUM_W-1:0] acc_im_q;
+  logic                       hold;
+  logic                       open;
+  est_state_e                 kind;
+  logic       [WIN_CNT_W-1:0] count_next;
+  logic       [WIN_CNT_W-1:0] length;
+  logic       [   WSUM_W-1:0] sum_re;
+  logic       [   WSUM_W-1:0] sum_im;
+  logic                       done;
+
+  assign hold = take && (!en_now || !blk.usable);
+  assign open = count_q == '0 || load_cfg;
+  assign kind = (state_q == EST_HOLD) ? EST_ACQUIRE : state_q;
+  assign count_next = open ? WIN_CNT_W'(1) : count_q + 1'b1;
+  assign length = (kind == EST_ACQUIRE) ? WIN_CNT_W'(4) << win_now : WIN_CNT_W'(1) << win_now;
+  assign sum_re = open ? WSUM_W'($signed(blk_re)) : acc_re_q + WSUM_W'($signed(blk_re));
+  assign sum_im = open ? WSUM_W'($signed(blk_im)) : acc_im_q + WSUM_W'($signed(blk_im));
+  assign done = take && !hold && count_next == length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= EST_HOLD;
+      count_q <= '0;
+    end else if (restart_i || hold) begin
+      state_q <= EST_HOLD;
+      count_q <= '0;
+    end else if (take) begin
+      state_q <= done ? EST_TRACK : kind;
+      count_q <= done ? '0 : count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      acc_re_q <= sum_re;
+      acc_im_q <= sum_im;
+    end
+  end
+
+  // NORMALIZATION
+  // Both parts shift by the smaller count of redundant sign bits, which keeps the angle.
+  result_t [RESULT:0] result_q;
+  logic [WSUM_W-1:0] win_re_q;
+  logic [WSUM_W-1:0] win_im_q;
+  logic [SH_W-1:0] shift_q;
+  logic [WSUM_W-1:0] norm_re_q;
+  logic [WSUM_W-1:0] norm_im_q;
+  logic [SH_W-1:0] red_re;
+  logic [SH_W-1:0] red_im;
+  logic [NORM_W-1:0] x0_q;
+  logic [NORM_W-1:0] y0_q;
+
+  assign red_re = redundant(win_re_q);
+  assign red_im = redundant(win_im_q);
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      win_re_q <= sum_re;
+      win_im_q <= sum_im;
+      shift_q <= (red_re < red_im) ? red_re : red_im;
+      norm_re_q <= win_re_q;
+      norm_im_q <= win_im_q;
+      x0_q <= NORM_W'((norm_re_q << shift_q) >> (WSUM_W - NORM_W));
+      y0_q <= NORM_W'((norm_im_q << shift_q) >> (WSUM_W - NORM_W));
+    end
+  end
+
+  // Result flags ride along; hold and restart discard every window in flight.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+    end else if (restart_i || hold) begin
+      result_q <= '0;
+    end else if (step) begin
+      result_q[0] <= '{valid: done, load: kind == EST_ACQUIRE, empty: 1'b0, avg_shift: avg_now};
+      result_q[1] <= result_q[0];
+      result_q[1].empty <= win_re_q == '0 && win_im_q == '0;
+      for (int k = 2; k <= RESULT; k++) begin
+        result_q[k] <= result_q[k-1];
+      end
+    end
+  end
+
+  // ANGLE
+  logic [ANGLE_W-1:0] z;
+  logic signed [PHASE_W-1:0] angle_q;
+  result_t angle_flag_q;
+
+  svl_foe_cordic u_cordic (
+      .clk_i(clk_i),
+      .en_i (step),
+      .x_i  (x0_q),
+      .y_i  (y0_q),
+      .z_o  (z)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      angle_q <= PHASE_W'((z + ANGLE_W'(8)) >> (ANGLE_W - PHASE_W));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_flag_q <= '0;
+    end else if (restart_i || hold) begin
+      angle_flag_q <= '0;
+    end else if (step) begin
+      angle_flag_q <= result_q[RESULT];
+    end
+  end
+
+  // SMOOTHING
+  // est holds 4*dw and is never re-wrapped to one turn, so a wrapped window angle
+  // moves it across +/-pi instead of back through zero.
+  logic signed [EST_W-1:0] est_q;
+  logic signed [EST_W-1:0] est_next;
+  logic signed [PHASE_W+EST_FRAC-1:0] delta;
+  logic signed [PHASE_W+EST_FRAC-1:0] step_size;
+  logic [PHASE_W-1:0] dw_q;
+
+  assign delta = {angle_q, EST_FRAC'(0)} - est_q[PHASE_W+EST_FRAC-1:0];
+
+  always_comb begin
+    step_size = delta >>> angle_flag_q.avg_shift;
+    if (angle_flag_q.avg_shift != '0 && delta[5'(angle_flag_q.avg_shift)-5'd1]) begin
+      step_size = step_size + 1'b1;
+    end
+    if (angle_flag_q.load) begin
+      est_next = EST_W'($signed({angle_q, EST_FRAC'(0)}));
+      if (angle_flag_q.empty) est_next = '0;
+    end else begin
+      est_next = est_q + EST_W'(step_size);
+      if (angle_flag_q.empty) est_next = est_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_q <= '0;
+      dw_q  <= '0;
+    end else if (restart_i || hold) begin
+      est_q <= '0;
+      dw_q  <= '0;
+    end else if (step) begin
+      if (angle_flag_q.valid) est_q <= est_next;
+      dw_q <= est_q[EST_W-1-:PHASE_W] + PHASE_W'(est_q[EST_FRAC+1]);
+    end
+  end
+
+  assign dw_o = dw_q;
+
+  `SVL_ASSERT(a_state_legal, state_q != 2'd3, clk_i, rst_ni)
+  `SVL_ASSERT(a_count_bound, count_q < length || !take || open, clk_i, rst_ni)
+
+endmodule
