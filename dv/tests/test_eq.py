@@ -1,0 +1,354 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from model import chain, cpr, eq
+from tb.bus import (pack_cplx, pack_struct, pkg_structs, read_int, run_cycles, start_clock_reset,
+                    unpack_cplx, unpack_struct)
+
+SMP_W = 10
+SYM_W = 12
+STRUCTS = pkg_structs()
+OUTPUTS = ["x_o", "y_o", "side_o", "stat_o"]
+
+
+def build_p(dut):
+    return len(dut.x_o) // (2 * SYM_W)
+
+
+def eq_cfg(**overrides):
+    cfg = dict(freeze=0, dd_en=1, mu_cma_shift=11, mu_dd_shift=12, cma_x_updates=6, cma_xy_updates=6)
+    cfg.update(overrides)
+    return cfg
+
+
+# STIMULUS
+class Stream:
+    """Input blocks per valid slot and a scripted error return paired by the D_RET rule."""
+
+    def __init__(self, rng, p, blocks, valid, samples=None, errors=None):
+        self.p = p
+        ep = 2 * p
+        self.valid = valid.copy()
+        slots = np.flatnonzero(valid)[:blocks]
+        self.valid[slots[-1] + 1:] = False
+        self.slots = slots
+        self.cycles = len(valid)
+        self.x = rng.integers(-512, 512, (2, self.cycles, ep))
+        self.y = rng.integers(-512, 512, (2, self.cycles, ep))
+        if samples is None:
+            samples = np.clip(np.round(rng.normal(0, 128, (4, blocks, ep))), -512, 511).astype(np.int64)
+            wild = rng.random(samples.shape) < 0.01
+            samples[wild] = rng.choice([-512, 511], size=wild.sum())
+        for k, target in enumerate((self.x[0], self.x[1], self.y[0], self.y[1])):
+            target[slots] = samples[k][:blocks]
+        self.epoch = np.zeros(self.cycles, dtype=np.int64)
+        self.restart = np.zeros(self.cycles, dtype=np.int64)
+        self.cfg = [eq_cfg()] * self.cycles
+        self.mod = np.zeros(self.cycles, dtype=np.int64)
+        if errors is None:
+            errors = rng.integers(-300, 301, (4, blocks, p // 4))
+        self.errors = errors
+
+    def commit(self, cycle, mod=0, **cfg):
+        self.epoch[cycle:] ^= 1
+        self.mod[cycle:] = mod
+        self.cfg[cycle:] = [eq_cfg(**cfg)] * (self.cycles - cycle)
+
+    def error_block(self, cycle):
+        """Error port values in cycle E: the block of input cycle E - 56, phase = its valid index mod 4."""
+        src = cycle - eq.PAIR_DELAY
+        if src < 0 or src >= self.cycles:
+            return None
+        index = np.searchsorted(self.slots, src)
+        valid = bool(self.valid[src])
+        errs = self.errors[:, index] if valid else np.zeros((4, self.p // 4), dtype=np.int64)
+        return {"valid": valid, "epoch": int(self.epoch[src]), "x": (errs[0], errs[1]), "y": (errs[2], errs[3]),
+                "phase": int(index % 4)}
+
+    def ports(self, tail=eq.PAIR_DELAY + 12):
+        side = STRUCTS["side_t"]
+        layout = STRUCTS["cfg_eq_t"]
+        out = []
+        for t in range(self.cycles + tail):
+            c = min(t, self.cycles - 1)
+            err = self.error_block(t)
+            port = {
+                "x_i": pack_cplx(self.x[0, c], self.x[1, c], SMP_W),
+                "y_i": pack_cplx(self.y[0, c], self.y[1, c], SMP_W),
+                "side_i": pack_struct(side, valid=int(self.valid[c]) if t < self.cycles else 0,
+                                      epoch=int(self.epoch[c])),
+                "cfg_i": pack_struct(layout, **self.cfg[c]),
+                "mod_i": int(self.mod[c]),
+                "restart_i": int(self.restart[c]) if t < self.cycles else 0,
+                "err_side_i": 0, "err_phase_i": 0, "err_x_i": 0, "err_y_i": 0,
+            }
+            if err is not None:
+                port.update({
+                    "err_side_i": pack_struct(side, valid=int(err["valid"]), epoch=err["epoch"]),
+                    "err_phase_i": err["phase"],
+                    "err_x_i": pack_cplx(err["x"][0], err["x"][1], SYM_W),
+                    "err_y_i": pack_cplx(err["y"][0], err["y"][1], SYM_W),
+                })
+            out.append(port)
+        return out
+
+    def expected(self, total):
+        model = eq.EqModel(self.p)
+        records = []
+        for t in range(total):
+            c = min(t, self.cycles - 1)
+            valid = bool(self.valid[c]) if t < self.cycles else False
+            inp = {"valid": valid, "epoch": int(self.epoch[c]), "x": (self.x[0, c], self.x[1, c]),
+                   "y": (self.y[0, c], self.y[1, c])}
+            err = self.error_block(t - eq.ACC_STAGE)
+            cfg = dict(self.cfg[c], mod=int(self.mod[c]))
+            records.append(model.cycle(t, inp, err, cfg, restart=bool(self.restart[c]) and t < self.cycles))
+        return records, model
+
+
+async def run_stream(dut, stream):
+    ports = stream.ports()
+    for name, value in ports[0].items():
+        getattr(dut, name).value = value
+    await start_clock_reset(dut)
+    return await run_cycles(dut, ports, OUTPUTS)
+
+
+def compare(dut, stream, records):
+    p = stream.p
+    expected, model = stream.expected(len(records) - eq.LAT)
+    side = STRUCTS["sym_side_t"]
+    for t, want in enumerate(expected):
+        rec = records[t + eq.LAT]
+        assert rec["side_o"] is not None, f"side_o unknown in cycle {t + eq.LAT}"
+        got = unpack_struct(side, rec["side_o"])
+        for field in ("valid", "epoch", "mode", "usable"):
+            assert got[field] == want[field], \
+                f"side_o.{field} of input cycle {t}: {got[field]} expected {want[field]}"
+        if not want["valid"]:
+            continue
+        for name, (re, im) in zip(("x_o", "y_o"), want["out"]):
+            assert rec[name] is not None, f"{name} unknown for input cycle {t}"
+            got = unpack_cplx(rec[name], SYM_W, p)
+            bad = np.flatnonzero((got[0] != re) | (got[1] != im))
+            assert bad.size == 0, (f"{name} of input cycle {t} (phase {want['usable']}) symbol {bad[0]}: got "
+                                   f"({got[0][bad[0]]}, {got[1][bad[0]]}) expected ({re[bad[0]]}, {im[bad[0]]})")
+    stat = unpack_struct(STRUCTS["stat_eq_t"], records[-1]["stat_o"])
+    assert stat["phase"] == model.live["phase"], f"stat phase {stat['phase']} expected {model.live['phase']}"
+    assert stat["updates"] == model.live["updates"], f"stat updates {stat['updates']} expected {model.live['updates']}"
+    return expected, model
+
+
+# TESTS
+@cocotb.test()
+async def test_bit_true(dut):
+    """Filter, gradient, updates and the start-up sequence against the model with scripted errors."""
+    p = build_p(dut)
+    rng = np.random.default_rng(61)
+    blocks = 520 if p == 32 else 300
+    valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 8, p)
+    valid[:2] = False
+    stream = Stream(rng, p, blocks, valid)
+    cycles = stream.cycles
+    stream.commit(cycles * 25 // 100, mu_cma_shift=9, cma_x_updates=3, cma_xy_updates=2)
+    stream.commit(cycles * 40 // 100, mod=1, mu_dd_shift=0)
+    stream.commit(cycles * 52 // 100, mod=0, mu_cma_shift=5, mu_dd_shift=10)
+    stream.restart[cycles * 62 // 100] = 1
+    stream.commit(cycles - 80, mu_cma_shift=10, cma_x_updates=0, cma_xy_updates=0)
+    records = await run_stream(dut, stream)
+    expected, model = compare(dut, stream, records)
+    modes = {(rec["usable"], rec["mode"]) for rec in expected if rec["valid"]}
+    dut._log.info("%d cycles matched, %d updates after the restart, final phase %d", len(expected),
+                  model.live["updates"], model.live["phase"])
+    assert modes == {(0, eq.ERR_CMA), (1, eq.ERR_CMA), (1, eq.ERR_DD)}, "start-up sequence not covered"
+
+
+# CLOSED LOOP
+def cpr_error(record, c, p):
+    """Error block as the CPR returns it with no carrier phase, from the EQ output record of a block."""
+    lanes = np.arange(c, p, 4)
+    zero = np.zeros(p // 4, dtype=np.int64)
+    out = []
+    for re, im in record["out"]:
+        out.append(cpr.equalizer_error(re[lanes], im[lanes], zero, zero, record["mode"]))
+    return out
+
+
+class Channel:
+    """DP-QPSK at two samples per symbol through a random Jones matrix, placed on valid cycles."""
+
+    def __init__(self, rng, p, blocks, valid, noise=6.0, theta=None):
+        self.p = p
+        self.sym, _, _ = chain.tx_stream(rng, blocks * p + 16)
+        self.angles = (rng.uniform(0, np.pi / 2), rng.uniform(-np.pi, np.pi), rng.uniform(-np.pi, np.pi))
+        if theta is not None:
+            self.angles = (theta,) + self.angles[1:]
+        rx = chain.jones(*self.angles) @ chain.two_sps(self.sym)
+        xr, xi = chain.quantize(rx[0], 128, SMP_W, rng, noise)
+        yr, yi = chain.quantize(rx[1], 128, SMP_W, rng, noise)
+        samples = np.stack([v[:blocks * 2 * p].reshape(blocks, 2 * p) for v in (xr, xi, yr, yi)])
+        self.stream = Stream(rng, p, blocks, valid, samples=samples,
+                             errors=np.zeros((4, blocks, p // 4), dtype=np.int64))
+
+    def quality(self, outputs, first):
+        """Correlation of each output with each transmitted polarization and decision SNR, best lag.
+
+        outputs hold consecutive output symbols starting with symbol `first` of the stream.
+        """
+        result = []
+        for out in outputs:
+            best = None
+            for pol in range(2):
+                for lag in range(-8, 9):
+                    start = first + lag
+                    tx = self.sym[pol, start:start + len(out)]
+                    rx = out[:len(tx)]
+                    gain = np.vdot(tx, rx) / np.vdot(tx, tx)
+                    corr = abs(np.vdot(tx, rx)) / np.sqrt(np.vdot(tx, tx).real * np.vdot(rx, rx).real)
+                    snr = 10 * np.log10(np.mean(np.abs(gain * tx) ** 2) / np.mean(np.abs(rx - gain * tx) ** 2))
+                    if best is None or corr > best[1]:
+                        best = (pol, corr, snr, lag)
+            result.append(best)
+        return result
+
+
+def dispersion(outputs):
+    mod = np.concatenate([np.abs(out) ** 2 for out in outputs]) / (2 * 512 ** 2)
+    return float(np.mean((mod - 1) ** 2))
+
+
+async def closed_loop(dut, channel, cfg_values):
+    stream = channel.stream
+    p = stream.p
+    stream.cfg = [eq_cfg(**cfg_values)] * stream.cycles
+    side = STRUCTS["side_t"]
+    ports = stream.ports(tail=12)
+    for name, value in ports[0].items():
+        getattr(dut, name).value = value
+    await start_clock_reset(dut)
+    handles = {name: getattr(dut, name) for name in OUTPUTS}
+    valid_index = np.cumsum(stream.valid) - 1
+    records, driven = [], []
+    for t, port in enumerate(ports):
+        rec = {name: read_int(h) for name, h in handles.items()}
+        records.append(rec)
+        src = t - eq.PAIR_DELAY
+        port = dict(port, err_side_i=0, err_x_i=0, err_y_i=0, err_phase_i=0)
+        err = None
+        if 0 <= src < stream.cycles and stream.valid[src]:
+            out = records[src + eq.LAT]
+            fields = unpack_struct(STRUCTS["sym_side_t"], out["side_o"])
+            decoded = {"mode": fields["mode"], "out": [unpack_cplx(out[n], SYM_W, p) for n in ("x_o", "y_o")]}
+            c = int(valid_index[src] % 4)
+            (exr, exi), (eyr, eyi) = cpr_error(decoded, c, p)
+            err = {"valid": True, "epoch": int(stream.epoch[src]), "x": (exr, exi), "y": (eyr, eyi), "phase": c}
+            port.update(err_side_i=pack_struct(side, valid=1, epoch=err["epoch"]), err_phase_i=c,
+                        err_x_i=pack_cplx(exr, exi, SYM_W), err_y_i=pack_cplx(eyr, eyi, SYM_W))
+        driven.append(err)
+        for name in ("x_i", "y_i", "side_i", "cfg_i", "mod_i", "restart_i", "err_side_i", "err_phase_i",
+                     "err_x_i", "err_y_i"):
+            getattr(dut, name).value = port[name]
+        await FallingEdge(dut.clk_i)
+    return records, driven
+
+
+def replay(stream, driven, total):
+    """The model fed with the same inputs and the error blocks that were driven."""
+    model = eq.EqModel(stream.p)
+    out = []
+    for t in range(total):
+        c = min(t, stream.cycles - 1)
+        valid = bool(stream.valid[c]) if t < stream.cycles else False
+        inp = {"valid": valid, "epoch": int(stream.epoch[c]), "x": (stream.x[0, c], stream.x[1, c]),
+               "y": (stream.y[0, c], stream.y[1, c])}
+        err = driven[t - eq.ACC_STAGE] if t >= eq.ACC_STAGE else None
+        out.append(model.cycle(t, inp, err, dict(stream.cfg[c], mod=0)))
+    return out, model
+
+
+@cocotb.test()
+async def test_convergence(dut):
+    """Closed loop with CPR-style errors through a random polarization rotation, checked on the symbols."""
+    p = build_p(dut)
+    seeds = (71, 72) if p == 32 else (73,)
+    blocks = 900
+    mu = (11, 12) if p == 32 else (12, 13)
+    lengths = (40, 60) if p == 32 else (20, 30)
+    for index, seed in enumerate(seeds):
+        rng = np.random.default_rng(seed)
+        valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 8, p)
+        valid[:2] = False
+        channel = Channel(rng, p, blocks, valid)
+        records, driven = await closed_loop(dut, channel, dict(mu_cma_shift=mu[0], mu_dd_shift=mu[1],
+                                                               cma_x_updates=lengths[0],
+                                                               cma_xy_updates=lengths[1]))
+        stream = channel.stream
+        expected, model = replay(stream, driven, len(records) - eq.LAT)
+        for t, want in enumerate(expected):
+            if want["valid"]:
+                for name, (re, im) in zip(("x_o", "y_o"), want["out"]):
+                    got = unpack_cplx(records[t + eq.LAT][name], SYM_W, p)
+                    assert np.array_equal(got[0], re) and np.array_equal(got[1], im), \
+                        f"seed {seed}: {name} of input cycle {t} differs from the model"
+
+        slots = np.flatnonzero(stream.valid)
+        tail = slots[-blocks // 4:]
+        outputs = [np.concatenate([expected[t]["out"][k][0] + 1j * expected[t]["out"][k][1] for t in tail])
+                   for k in range(2)]
+        (pol_x, corr_x, snr_x, _), (pol_y, corr_y, snr_y, _) = channel.quality(outputs, (len(slots) - len(tail)) * p)
+        disp = dispersion(outputs)
+        dut._log.info("seed %d, rotation %.2f rad: X <- pol %d corr %.3f SNR %.1f dB, Y <- pol %d corr %.3f "
+                      "SNR %.1f dB, dispersion %.4f, phase %d", seed, channel.angles[0], pol_x, corr_x, snr_x,
+                      pol_y, corr_y, snr_y, disp, model.live["phase"])
+        assert pol_x != pol_y, "both outputs carry the same polarization"
+        assert min(corr_x, corr_y) >= 0.95 and min(snr_x, snr_y) >= 18.0 and disp <= 0.05
+        assert model.live["phase"] == eq.PHASE_DD, "DD-LMS not reached"
+
+
+@cocotb.test()
+async def test_idle_invariance(dut):
+    """The same valid blocks and errors per block, without idles and with idles, give identical outputs."""
+    p = build_p(dut)
+    blocks = 400 if p == 32 else 200
+    runs = []
+    for dense in (False, True):
+        rng = np.random.default_rng(81)
+        valid = np.ones(blocks + blocks // (2 * p) + 8, dtype=bool)
+        if dense:
+            valid = chain.idle_pattern(np.random.default_rng(82), len(valid), p)
+        valid[:2] = False
+        stream = Stream(rng, p, blocks, valid)
+        stream.cfg = [eq_cfg(mu_cma_shift=9, mu_dd_shift=10, cma_x_updates=8, cma_xy_updates=8)] * stream.cycles
+        records = await run_stream(dut, stream)
+        compare(dut, stream, records)
+        slots = np.flatnonzero(stream.valid)
+        runs.append([(records[t + eq.LAT]["x_o"], records[t + eq.LAT]["y_o"]) for t in slots])
+        dut._log.info("%s: %d valid blocks, %d idle cycles among them", "idles" if dense else "no idles",
+                      len(slots), int((~stream.valid[slots[0]:slots[-1]]).sum()))
+    differ = [b for b, (a, c) in enumerate(zip(*runs)) if a != c]
+    assert not differ, f"{len(differ)} of {blocks} blocks depend on the idle pattern, first block {differ[0]}"
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset while blocks and errors flow, released with a valid block on the port; the new run is exact."""
+    p = build_p(dut)
+    blocks = 200
+    rng = np.random.default_rng(83)
+    first = Stream(rng, p, blocks, np.ones(blocks + 4, dtype=bool))
+    first.cfg = [eq_cfg(mu_cma_shift=9, cma_x_updates=2, cma_xy_updates=2)] * first.cycles
+    ports = first.ports()
+    for name, value in ports[0].items():
+        getattr(dut, name).value = value
+    await start_clock_reset(dut)
+    await run_cycles(dut, ports[:blocks * 3 // 4], [])
+
+    valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 4, p)
+    valid[0] = True
+    second = Stream(rng, p, blocks, valid)
+    second.cfg = [eq_cfg(mu_cma_shift=9, cma_x_updates=3, cma_xy_updates=3)] * second.cycles
+    records = await run_stream(dut, second)
+    expected, model = compare(dut, second, records)
+    dut._log.info("%d cycles after a reset in mid-traffic matched the model, %d updates", len(expected),
+                  model.live["updates"])
