@@ -1,0 +1,356 @@
+svl_tloop
+=========
+
+The timing loop steers the interpolator NCO. A Gardner detector on the EB
+output measures the timing error of every valid block, and a second-order loop
+filter with power-of-two gains turns it into the NCO step ``nco_delta_o``. The
+loop delay from the NCO step back to the step is 22 cycles in the small build
+and 23 in the large build, which keeps its pull-in range far below the 500 ppm
+the receiver must handle. Acquisition is therefore frequency aided. A
+feedforward spectral-line estimator on the CD output measures the rate offset
+over a window of blocks, and its result preloads the loop integrator and the
+NCO position in one ``nco_load_o`` pulse before the Gardner loop takes over.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``restart_i``
+     - 1
+     - restart acquisition, configuration untouched
+   * - ``cfg_i``
+     - ``cfg_tl_t``
+     - ``acq_en``, ``acq_log2``, ``kp_shift``, ``ki_shift``
+   * - ``cd_x_i``, ``cd_y_i``, ``cd_side_i``
+     - ``smp_t [2P]``, ``side_t``
+     - CD output, the interpolator's input in the same cycle
+   * - ``eb_x_i``, ``eb_y_i``, ``eb_side_i``
+     - ``smp_t [2P]``, ``side_t``
+     - EB output
+   * - ``eb_parity_i``
+     - 1
+     - EB write parity
+   * - ``nco_delta_o``
+     - 24
+     - NCO step excess ``d``, never above 65536
+   * - ``nco_load_o``
+     - 1
+     - one-cycle preload of the NCO position
+   * - ``nco_phase_o``
+     - 25
+     - preloaded position, valid with ``nco_load_o``
+   * - ``stat_o``
+     - ``stat_tl_t``
+     - ``acq_done``, ``lock``, ``freq``
+
+Gardner detector
+----------------
+
+Even positions of an EB block are symbol centres and odd positions are
+midpoints. For each valid EB block ``X[0 .. 2P-1]`` of one polarization,
+``X[-1]`` and ``X[-2]`` are samples 2P-1 and 2P-2 of the previous valid EB
+block (zero after reset, kept across restart). For j = 0 .. P-1:
+
+.. code-block:: text
+
+   m = X[2j-1]      a = X[2j-2]      b = X[2j]
+   e[j] = m.re*(a.re - b.re) + m.im*(a.im - b.im)
+
+The block error ``S`` is the exact integer sum of ``e[j]`` over j and over both
+polarizations (30 bits in the large build). A positive ``S`` means the
+interpolator samples too early, so it raises the step.
+
+Loop filter
+-----------
+
+The integrator ``I`` holds the step with 8 fraction bits. For every valid EB
+block that the loop uses:
+
+.. code-block:: text
+
+   I = clamp(I + (S >>> ki_shift), 0, 2^24)
+   d = clamp((I >>> 8) + (S >>> kp_shift), 0, 65536)
+
+Shifts are arithmetic (floor). ``d`` is registered onto ``nco_delta_o`` and
+holds between valid blocks. The clamps match the interpolator's range of
+``Delta`` in [1, 1 + 2^-8], which also keeps the integrator from winding up.
+``stat_o.freq`` is ``I``. It shows the new integrator one cycle before
+``nco_delta_o`` shows the step of the same block, so a restart can show one
+last update on ``stat_o.freq`` whose step never reaches ``nco_delta_o``.
+
+Spectral-line estimator
+-----------------------
+
+For every valid CD block, with ``u = x >>> 2`` applied to every component (an
+8-bit copy) and ``u[-1]`` the last sample of the previous valid CD block:
+
+.. code-block:: text
+
+   p[k] = |ux[k]|^2 + |uy[k]|^2
+   q[k] = Re(ux[k] * conj(ux[k-1])) + Re(uy[k] * conj(uy[k-1]))
+   zr   = sum over k of (-1)^k * p[k]
+   zi   = sum over k of (-1)^k * q[k]
+   Z    = (sat18(zr >>> ZS), sat18(zi >>> ZS))      ZS = clog2(2P) - 4
+
+At two samples per symbol the square-law sum ``zr`` alone is real, about
+``A*cos(2*pi*tau)``, where tau is the fraction of a symbol by which block sample
+0 lags the previous symbol centre. The quadrature sum ``zi`` over adjacent
+samples is about ``A*sin(2*pi*tau)`` with the same amplitude at a roll-off of
+0.2, which was checked with a floating-point model of the channel, so it is
+used unscaled. ``Z`` therefore turns by ``-2*pi*P*eps`` per block for a
+far end that is ``eps`` slow. Its angle refers to the middle of the block.
+
+The block-to-block rotation is taken over two blocks. Adjacent blocks share
+pulse tails, so their noise is correlated and a one-block lag is biased,
+most visibly at low offsets.
+
+.. code-block:: text
+
+   rr[n] = (Zr[n]*Zr[n-2] + Zi[n]*Zi[n-2]) >>> 16
+   ri[n] = (Zi[n]*Zr[n-2] - Zr[n]*Zi[n-2]) >>> 16
+   acc  += (rr[n], ri[n])                          40 bits each
+
+Acquisition schedule
+--------------------
+
+Valid CD blocks are numbered n = 0, 1, 2, ... from the first one on the port
+after reset or after the restart cycle. Blocks 0 to 15 are discarded, which
+lets every skip block from an earlier step drain from the interpolator. Blocks
+16 and 17 only fill the lag history. Blocks 18 to 17 + 2^acq_log2 are
+accumulated, and the last of them is called block E.
+
+During acquisition ``nco_delta_o`` is zero, so the interpolator produces no skip
+and the EB write parity stays fixed.
+
+The estimator needs a dispersion-compensated stream, because the square-law
+line vanishes under uncompensated dispersion. Acquisition after reset runs
+with the CD unit in bypass, so a relock must follow the first coefficient
+commit whenever the link has dispersion.
+
+Solving
+-------
+
+The accumulated rotation and ``Z[E]`` each go through the same normalization
+and CORDIC. A pair ``(a, b)`` is sign-extended to 40 bits, and ``s`` is the
+largest shift in 0 .. 39 for which ``a*2^s`` and ``b*2^s`` both fit in 40-bit
+two's complement. The CORDIC inputs are ``x0 = (a*2^s) >>> 16`` and
+``y0 = (b*2^s) >>> 16``. A pair of zeros gives angle 0.
+
+The CORDIC works on 27-bit ``x``, ``y`` and a 20-bit angle ``z`` (2*pi = 2^20,
+wrapping):
+
+.. code-block:: text
+
+   if x0 < 0: x, y, z = -x0, -y0, 2^19
+   else:      x, y, z =  x0,  y0, 0
+   for i in 0 .. 15:
+       if y >= 0: x, y, z = x + (y >>> i), y - (x >>> i), z + ATAN[i]
+       else:      x, y, z = x - (y >>> i), y + (x >>> i), z - ATAN[i]
+
+   ATAN = 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+          652, 326, 163, 81, 41, 20, 10, 5
+
+``ATAN[i]`` is ``round(2^20 * atan(2^-i) / (2*pi))``. The three updates of one
+iteration use the values from before it.
+
+With ``rot`` the angle of ``acc`` as a signed 20-bit value, ``ph`` the angle of
+``Z[E]`` and ``D_EXT`` the distance in blocks from block E to the block that
+takes the preload (23 small, 24 large, see below):
+
+.. code-block:: text
+
+   d0    = clamp((-rot*K + 2^15) >>> 16, 0, 65536)     K = round(2^19 / P)
+   phl   = (ph + (((2*D_EXT - 1)*rot) >>> 2)) mod 2^20
+   c     = (-phl) mod 2^20
+   phase = (c*32 + parity*2^24) mod 2^25
+
+``K`` is 16384 in the small build and 5461 in the large build. ``phl``
+extrapolates the angle from the middle of block E to sample 0 of the preloaded
+block. ``c*32`` is the position of the first symbol centre in that block, in
+units of 2^-24 input samples (0 to 2 samples). ``parity`` is ``eb_parity_i``
+one cycle before the pulse.
+
+Odd parity rule
+~~~~~~~~~~~~~~~
+
+The detector treats even EB positions as symbol centres. Output 0 of the
+preloaded block lands on the EB position whose parity ``eb_parity_i`` gives,
+because no skip is in flight. When that parity is odd, output 0 must be a
+midpoint, so one input sample (half a symbol) is added to the position. The
+interpolator accepts any position below 2 samples, so the result wraps modulo
+2^25 and a position of 1 or more simply starts with a skip block. Without the
+rule the loop would start half a symbol off, at the detector's unstable null.
+
+Preload
+-------
+
+In the cycle of the pulse ``nco_load_o`` is high, ``nco_phase_o`` carries
+``phase`` and ``nco_delta_o`` carries ``d0``. The integrator becomes
+``I = d0*256`` and ``stat_o.acq_done`` rises. The loop then holds for 16
+cycles. EB blocks on the port earlier than 16 cycles after the pulse are not
+used, because they hold samples produced before the preload.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - small (P = 32)
+     - large (P = 96)
+   * - block E on ``cd_x_i`` to ``nco_load_o`` high
+     - 22 cycles
+     - 23 cycles
+   * - ``D_EXT`` (pulse cycle + 1 - cycle of block E)
+     - 23
+     - 24
+   * - EB block on ``eb_x_i`` to its integrator on ``stat_o.freq``
+     - 8 cycles
+     - 9 cycles
+   * - EB block on ``eb_x_i`` to its step on ``nco_delta_o``
+     - 9 cycles
+     - 10 cycles
+   * - loop delay, step to step
+     - 22 cycles
+     - 23 cycles
+
+The EB-to-step latency counts from the cycle the block is on the port to the
+first cycle its new ``d`` is visible. The loop delay adds the interpolator
+(block t uses the step of cycle t-1, ``LAT_INTERP`` = 10) and the EB
+(``LAT_EB`` = 2, with no residency). An EB block is used when the loop is
+tracking in the cycle the block is on the port.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``nco_delta_o``
+     - leaves when
+   * - START
+     - 0
+     - first valid CD block, to ACQ if ``acq_en`` else TRACK
+   * - ACQ
+     - 0
+     - block E accumulated
+   * - SOLVE
+     - 0
+     - the pulse (fixed number of cycles)
+   * - HOLD
+     - ``d0``
+     - 16 cycles after the pulse
+   * - TRACK
+     - loop filter
+     - restart
+
+With ``acq_en`` low the loop starts tracking from ``I = 0`` with no pulse, and
+``acq_done`` stays low.
+
+Restart and reset
+-----------------
+
+``restart_i`` in cycle r returns the loop to START with ``I = 0``,
+``nco_delta_o = 0``, no pulse pending, ``acq_done`` and ``lock`` low, and every
+block in the estimator and detector pipelines dropped, so blocks on the ports
+in cycle r or earlier never count. The working configuration and the
+detector's history samples are kept. Reset does the same, and also clears the
+history and the working copy.
+
+Configuration
+-------------
+
+The loop keeps two working copies. ``acq_en`` and ``acq_log2`` reload from
+``cfg_i`` on the first valid CD block after reset and on every valid CD block
+whose epoch differs from the copy's epoch. ``kp_shift`` and ``ki_shift`` do the
+same on the EB stream, and a block's loop update uses the gains of its own
+epoch. ``acq_log2`` must be at most 15.
+
+Recommended reset values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - small (P = 32)
+     - large (P = 96)
+   * - ``acq_en``
+     - 1
+     - 1
+   * - ``acq_log2``
+     - 7
+     - 6
+   * - ``kp_shift``
+     - 8
+     - 11
+   * - ``ki_shift``
+     - 6
+     - 9
+
+They serve 100, 300 and 500 ppm alike, since the preload removes the offset.
+The large build takes a shorter window because a block holds three times as
+many symbols and the rotation per block is three times larger, so 64 blocks
+measure the rate as well as 128 do in the small build and leave more of the
+20,000 symbols for tracking.
+They were chosen with models of this loop on the channel model at 12 dB SNR.
+Stronger gains let the proportional term swing ``d`` onto its zero clamp at
+100 ppm, where the nominal step is only about 1,700. The lock and RMS targets
+are measured by ``make sim-poppy-timing`` and ``make timing-sweep``.
+
+Status
+------
+
+``stat_o.lock`` is not a lock detector yet. It rises after 256 valid EB blocks
+have updated the loop in TRACK and falls on restart or reset. The detector with
+thresholds and hysteresis, and the equalizer's tap-centroid input, are not
+built.
+
+Results
+-------
+
+``make sim-poppy-timing`` closes the interpolator, EB and loop on the channel
+model (small build, 12 dB SNR, roll-off 0.2, no dispersion, no jitter, the
+recommended reset values):
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - lock after (symbols)
+     - RMS timing error after lock
+     - samples lost or repeated
+   * - 100 ppm
+     - 5,856
+     - 0.0106 UI
+     - 0
+   * - 300 ppm
+     - 9,311
+     - 0.0147 UI
+     - 0
+   * - 500 ppm
+     - 12,254
+     - 0.0108 UI
+     - 0
+   * - relock after a restart, 300 ppm
+     - 5,892
+     - 0.0062 UI
+     - 0
+
+``make sim-poppy-timing96`` runs the large build at 500 ppm with the same
+settings. It locks after 15,355 symbols with an RMS timing error of 0.0145 UI
+and no sample lost or repeated.
+
+Each run covers about 20,000 symbols after lock. ``make timing-sweep`` runs
+200,000 symbols per point, with and without sinusoidal timing jitter, outside
+CI, and its figures are not recorded here. The loop delay limits how fast a
+jitter can be tracked, more so in the large build, where a block holds three
+times as many symbols. Near 1e-4 cycles per symbol (about 1 MHz in the small
+build) the loop amplifies jitter instead of tracking it. The requirement names
+no jitter amplitude or rate, so no tolerance point is specified here.

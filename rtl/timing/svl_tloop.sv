@@ -1,0 +1,308 @@
+// Timing recovery loop: Gardner tracking with a spectral-line preload.
+module svl_tloop
+  import svl_pkg::*;
+#(
+    parameter  int P  = 32,
+    localparam int EP = 2 * P
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      restart_i,
+    input  cfg_tl_t                   cfg_i,
+    input  smp_t     [        EP-1:0] cd_x_i,
+    input  smp_t     [        EP-1:0] cd_y_i,
+    input  side_t                     cd_side_i,
+    input  smp_t     [        EP-1:0] eb_x_i,
+    input  smp_t     [        EP-1:0] eb_y_i,
+    input  side_t                     eb_side_i,
+    input  logic                      eb_parity_i,
+    output logic     [NCO_FRAC_W-1:0] nco_delta_o,
+    output logic                      nco_load_o,
+    output logic     [  NCO_FRAC_W:0] nco_phase_o,
+    output stat_tl_t                  stat_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int GAIN_W = 5;
+  localparam int SUM_W = 2 * SMP_W + 2 + $clog2(EP);
+  localparam int INTEG_W = 32;
+  localparam int INTEG_FRAC = 8;
+  localparam int STEP_W = 17;
+  localparam int ANG_W = 20;
+  localparam logic signed [INTEG_W-1:0] INTEG_MAX = INTEG_W'(1) << (16 + INTEG_FRAC);
+  localparam logic signed [INTEG_W-1:0] STEP_MAX = INTEG_W'(1) << 16;
+  localparam int HOLD_CYCLES = 16;
+  localparam int LOCK_BLOCKS = 256;
+
+  typedef enum logic [2:0] {
+    ST_START = 3'd0,
+    ST_ACQ   = 3'd1,
+    ST_SOLVE = 3'd2,
+    ST_HOLD  = 3'd3,
+    ST_TRACK = 3'd4
+  } state_e;
+
+  state_e state_q;
+
+  // WORKING CONFIGURATION
+  // Acquisition fields follow the CD stream and loop gains the EB stream, each
+  // reloaded on the first valid block of a new epoch.
+  logic acq_en_q, est_epoch_q, est_loaded_q;
+  logic [3:0] acq_log2_q;
+  logic [GAIN_W-1:0] kp_shift_q, ki_shift_q;
+  logic loop_epoch_q, loop_loaded_q;
+  logic est_reload, loop_reload;
+  logic acq_en;
+  logic [3:0] acq_log2;
+  logic [GAIN_W-1:0] kp_shift, ki_shift;
+
+  assign est_reload = cd_side_i.valid && (!est_loaded_q || cd_side_i.epoch != est_epoch_q);
+  assign loop_reload = eb_side_i.valid && (!loop_loaded_q || eb_side_i.epoch != loop_epoch_q);
+  assign acq_en = est_reload ? cfg_i.acq_en : acq_en_q;
+  assign acq_log2 = est_reload ? cfg_i.acq_log2 : acq_log2_q;
+  assign kp_shift = loop_reload ? cfg_i.kp_shift : kp_shift_q;
+  assign ki_shift = loop_reload ? cfg_i.ki_shift : ki_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_en_q      <= 1'b0;
+      acq_log2_q    <= '0;
+      est_epoch_q   <= 1'b0;
+      est_loaded_q  <= 1'b0;
+      kp_shift_q    <= '0;
+      ki_shift_q    <= '0;
+      loop_epoch_q  <= 1'b0;
+      loop_loaded_q <= 1'b0;
+    end else begin
+      if (est_reload) begin
+        acq_en_q     <= cfg_i.acq_en;
+        acq_log2_q   <= cfg_i.acq_log2;
+        est_epoch_q  <= cd_side_i.epoch;
+        est_loaded_q <= 1'b1;
+      end
+      if (loop_reload) begin
+        kp_shift_q    <= cfg_i.kp_shift;
+        ki_shift_q    <= cfg_i.ki_shift;
+        loop_epoch_q  <= eb_side_i.epoch;
+        loop_loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  // ESTIMATOR
+  logic est_count, est_last, est_done;
+  logic [STEP_W-1:0] est_delta;
+  logic [ ANG_W-1:0] est_centre;
+
+  assign est_count = (state_q == ST_START && acq_en) || state_q == ST_ACQ;
+
+  svl_tloop_est #(
+      .P(P)
+  ) u_est (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (restart_i),
+      .count_i   (est_count),
+      .acq_log2_i(acq_log2),
+      .x_i       (cd_x_i),
+      .y_i       (cd_y_i),
+      .valid_i   (cd_side_i.valid),
+      .last_o    (est_last),
+      .done_o    (est_done),
+      .delta_o   (est_delta),
+      .centre_o  (est_centre)
+  );
+
+  // DETECTOR
+  logic signed [SUM_W-1:0] ted_sum;
+  logic ted_use;
+  logic [GAIN_W-1:0] ted_kp_shift, ted_ki_shift;
+
+  svl_tloop_ted #(
+      .P(P)
+  ) u_ted (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (restart_i),
+      .x_i       (eb_x_i),
+      .y_i       (eb_y_i),
+      .valid_i   (eb_side_i.valid),
+      .use_i     (state_q == ST_TRACK),
+      .kp_shift_i(kp_shift),
+      .ki_shift_i(ki_shift),
+      .sum_o     (ted_sum),
+      .use_o     (ted_use),
+      .kp_shift_o(ted_kp_shift),
+      .ki_shift_o(ted_ki_shift)
+  );
+
+  // STATE
+  logic [$clog2(HOLD_CYCLES)-1:0] hold_q;
+  logic preload;
+
+  assign preload = state_q == ST_SOLVE && est_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_START;
+      hold_q  <= '0;
+    end else if (restart_i) begin
+      state_q <= ST_START;
+      hold_q  <= '0;
+    end else begin
+      unique case (state_q)
+        ST_START: begin
+          if (cd_side_i.valid) begin
+            state_q <= acq_en ? ST_ACQ : ST_TRACK;
+          end
+        end
+        ST_ACQ: begin
+          if (est_last) begin
+            state_q <= ST_SOLVE;
+          end
+        end
+        ST_SOLVE: begin
+          if (est_done) begin
+            state_q <= ST_HOLD;
+            hold_q  <= '0;
+          end
+        end
+        ST_HOLD: begin
+          hold_q <= hold_q + 1'b1;
+          if (hold_q == $bits(hold_q)'(HOLD_CYCLES - 1)) begin
+            state_q <= ST_TRACK;
+          end
+        end
+        ST_TRACK: ;
+        default:  state_q <= ST_START;
+      endcase
+    end
+  end
+
+  // LOOP FILTER
+  // Shift, integrate and sum sit in three cycles so that no stage holds more
+  // than one add behind a barrel shift.
+  logic signed [SUM_W-1:0] prop_q, integ_step_q, prop2_q;
+  logic use1_q, use2_q;
+  logic signed [INTEG_W-1:0] integ_q;
+  logic signed [INTEG_W:0] integ_sum;
+  logic signed [INTEG_W:0] step_sum;
+  logic [STEP_W-1:0] delta_q;
+
+  always_ff @(posedge clk_i) begin
+    prop_q       <= ted_sum >>> ted_kp_shift;
+    integ_step_q <= ted_sum >>> ted_ki_shift;
+    prop2_q      <= prop_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use1_q <= 1'b0;
+      use2_q <= 1'b0;
+    end else if (restart_i) begin
+      use1_q <= 1'b0;
+      use2_q <= 1'b0;
+    end else begin
+      use1_q <= ted_use;
+      use2_q <= use1_q;
+    end
+  end
+
+  assign integ_sum = (INTEG_W + 1)'(integ_q) + (INTEG_W + 1)'(integ_step_q);
+  assign step_sum  = (INTEG_W + 1)'(integ_q >>> INTEG_FRAC) + (INTEG_W + 1)'(prop2_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_q <= '0;
+      delta_q <= '0;
+    end else if (restart_i) begin
+      integ_q <= '0;
+      delta_q <= '0;
+    end else if (preload) begin
+      integ_q <= INTEG_W'(est_delta) <<< INTEG_FRAC;
+      delta_q <= est_delta;
+    end else begin
+      if (use1_q) begin
+        if (integ_sum < 0) begin
+          integ_q <= '0;
+        end else if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
+          integ_q <= INTEG_MAX;
+        end else begin
+          integ_q <= INTEG_W'(integ_sum);
+        end
+      end
+      if (use2_q) begin
+        if (step_sum < 0) begin
+          delta_q <= '0;
+        end else if (step_sum > (INTEG_W + 1)'(STEP_MAX)) begin
+          delta_q <= STEP_W'(STEP_MAX);
+        end else begin
+          delta_q <= STEP_W'(step_sum);
+        end
+      end
+    end
+  end
+
+  assign nco_delta_o = NCO_FRAC_W'(delta_q);
+
+  // PRELOAD
+  logic load_q;
+  logic [NCO_FRAC_W:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q  <= 1'b0;
+      phase_q <= '0;
+    end else begin
+      load_q <= preload && !restart_i;
+      if (preload) begin
+        // Odd parity: output 0 lands on an odd EB position, so it is moved to
+        // a midpoint one input sample later.
+        phase_q <= {est_centre, 5'b0} + {eb_parity_i, {NCO_FRAC_W{1'b0}}};
+      end
+    end
+  end
+
+  assign nco_load_o  = load_q;
+  assign nco_phase_o = phase_q;
+
+  // STATUS
+  logic acq_done_q, lock_q;
+  logic [$clog2(LOCK_BLOCKS)-1:0] lock_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_done_q   <= 1'b0;
+      lock_q       <= 1'b0;
+      lock_count_q <= '0;
+    end else if (restart_i) begin
+      acq_done_q   <= 1'b0;
+      lock_q       <= 1'b0;
+      lock_count_q <= '0;
+    end else begin
+      if (preload) begin
+        acq_done_q <= 1'b1;
+      end
+      if (use2_q && !lock_q) begin
+        lock_count_q <= lock_count_q + 1'b1;
+        if (lock_count_q == $bits(lock_count_q)'(LOCK_BLOCKS - 1)) begin
+          lock_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign stat_o = '{acq_done: acq_done_q, lock: lock_q, freq: integ_q};
+
+  // ASSERTIONS
+  `SVL_ASSERT(a_delta_range, delta_q <= STEP_W'(STEP_MAX), clk_i, rst_ni)
+  `SVL_ASSERT(a_integ_range, integ_q >= 0 && integ_q <= INTEG_MAX, clk_i, rst_ni)
+  `SVL_ASSERT(a_load_pulse, nco_load_o |=> !nco_load_o, clk_i, rst_ni)
+  `SVL_ASSERT(a_quiet_acq, state_q inside {ST_START, ST_ACQ, ST_SOLVE} |-> delta_q == '0, clk_i,
+              rst_ni)
+  `SVL_ASSERT(a_use_track, !ted_use || state_q == ST_TRACK || restart_i, clk_i, rst_ni)
+  `SVL_ASSERT_KNOWN(a_outputs_known, {nco_delta_o, nco_load_o, stat_o}, clk_i, rst_ni)
+  `SVL_ASSERT_INIT(a_log2, $bits(cfg_i.acq_log2) == 4)
+
+endmodule

@@ -1,0 +1,351 @@
+// Spectral-line rate and phase estimate on the CD output for the timing preload.
+module svl_tloop_est
+  import svl_pkg::*;
+#(
+    parameter  int P      = 32,
+    localparam int EP     = 2 * P,
+    localparam int ANG_W  = 20,
+    localparam int STEP_W = 17
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              clear_i,
+    input  logic              count_i,
+    input  logic [       3:0] acq_log2_i,
+    input  smp_t [    EP-1:0] x_i,
+    input  smp_t [    EP-1:0] y_i,
+    input  logic              valid_i,
+    output logic              last_o,
+    output logic              done_o,
+    output logic [STEP_W-1:0] delta_o,
+    output logic [ ANG_W-1:0] centre_o
+);
+
+  `include "svl_assert.svh"
+
+  localparam int U_W = SMP_W - 2;  // 8-bit copy of each component
+  localparam int PQ_W = 2 * U_W + 2;
+  localparam int TREE_STAGES = ($clog2(EP) + 1) / 2;
+  localparam int Z_FULL_W = PQ_W + $clog2(EP);
+  localparam int Z_SHIFT = $clog2(EP) - 4;
+  localparam int Z_W = 18;
+  localparam int ZP_W = 2 * Z_W;
+  localparam int ACC_W = 40;
+  localparam int R_SHIFT = 16;
+  localparam int CORDIC_W = 24;
+  localparam int CORDIC_STAGES = 9;
+  localparam int SOLVE_STAGES = 2 + CORDIC_STAGES + 2;
+  localparam int D_EXT = TREE_STAGES + 20;
+  localparam int EXT_MUL = 2 * D_EXT - 1;
+  localparam int K_RATE = ((1 << 19) + P / 2) / P;
+  localparam int DISCARD = 16;
+  localparam int N_W = 17;
+  localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
+  localparam logic signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
+
+  typedef enum logic [1:0] {
+    TAG_NONE = 2'd0,
+    TAG_HIST = 2'd1,
+    TAG_SUM  = 2'd2,
+    TAG_LAST = 2'd3
+  } tag_e;
+
+  // BLOCK NUMBERING
+  logic [N_W-1:0] count_q;
+  logic [N_W-1:0] last_index;
+  tag_e tag_in;
+
+  assign last_index = N_W'(DISCARD + 1) + (N_W'(1) << acq_log2_i);
+
+  always_comb begin
+    tag_in = TAG_NONE;
+    if (count_i && valid_i) begin
+      if (count_q == last_index) begin
+        tag_in = TAG_LAST;
+      end else if (count_q >= N_W'(DISCARD + 2)) begin
+        tag_in = TAG_SUM;
+      end else if (count_q >= N_W'(DISCARD)) begin
+        tag_in = TAG_HIST;
+      end
+    end
+  end
+
+  assign last_o = tag_in == TAG_LAST;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+    end else if (count_i && valid_i && count_q != last_index) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // SQUARE-LAW AND QUADRATURE TERMS
+  typedef struct packed {
+    logic signed [U_W-1:0] re;
+    logic signed [U_W-1:0] im;
+  } u_t;
+
+  // The 8-bit copies are registered first, because the CD output also fans
+  // out to the interpolator and the product stage has no slack for the wires.
+  u_t [EP-1:0] ux_q, uy_q;
+  logic in_valid_q;
+  u_t ux_last_q, uy_last_q;
+  logic signed [EP-1:0][PQ_W-1:0] p_q, q_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < EP; k++) begin
+      ux_q[k] <= '{re: U_W'(x_i[k].re >>> 2), im: U_W'(x_i[k].im >>> 2)};
+      uy_q[k] <= '{re: U_W'(y_i[k].re >>> 2), im: U_W'(y_i[k].im >>> 2)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      ux_last_q  <= '0;
+      uy_last_q  <= '0;
+    end else begin
+      in_valid_q <= valid_i;
+      if (in_valid_q) begin
+        ux_last_q <= ux_q[EP-1];
+        uy_last_q <= uy_q[EP-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < EP; k++) begin
+      u_t xp, yp;
+      logic signed [PQ_W-1:0] p, q;
+      xp = (k == 0) ? ux_last_q : ux_q[(k+EP-1)%EP];
+      yp = (k == 0) ? uy_last_q : uy_q[(k+EP-1)%EP];
+      p = PQ_W'(ux_q[k].re * ux_q[k].re) + PQ_W'(ux_q[k].im * ux_q[k].im)
+        + PQ_W'(uy_q[k].re * uy_q[k].re) + PQ_W'(uy_q[k].im * uy_q[k].im);
+      q = PQ_W'(ux_q[k].re * xp.re) + PQ_W'(ux_q[k].im * xp.im)
+        + PQ_W'(uy_q[k].re * yp.re) + PQ_W'(uy_q[k].im * yp.im);
+      // Odd terms enter inverted, and the P missing ones are added after the sum.
+      p_q[k] <= (k % 2 == 0) ? p : ~p;
+      q_q[k] <= (k % 2 == 0) ? q : ~q;
+    end
+  end
+
+  // BLOCK SUMS
+  logic signed [Z_FULL_W-1:0] zr_full, zi_full;
+
+  svl_timing_sum #(
+      .N   (EP),
+      .IN_W(PQ_W)
+  ) u_sum_r (
+      .clk_i(clk_i),
+      .d_i  (p_q),
+      .sum_o(zr_full)
+  );
+
+  svl_timing_sum #(
+      .N   (EP),
+      .IN_W(PQ_W)
+  ) u_sum_i (
+      .clk_i(clk_i),
+      .d_i  (q_q),
+      .sum_o(zi_full)
+  );
+
+  // TAGS TO THE ACCUMULATOR
+  localparam int TAG_DELAY = 2 + TREE_STAGES + 2;
+  tag_e [TAG_DELAY-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= {TAG_DELAY{TAG_NONE}};
+    end else if (clear_i) begin
+      tag_q <= {TAG_DELAY{TAG_NONE}};
+    end else begin
+      tag_q <= {tag_q[TAG_DELAY-2:0], tag_in};
+    end
+  end
+
+  // SCALED PHASOR AND LAG HISTORY
+  function automatic logic signed [Z_W-1:0] scale_z(input logic signed [Z_FULL_W-1:0] z);
+    logic signed [Z_FULL_W-1:0] shifted;
+    shifted = z >>> Z_SHIFT;
+    if (shifted > Z_FULL_W'(Z_MAX)) begin
+      return Z_MAX;
+    end else if (shifted < Z_FULL_W'(Z_MIN)) begin
+      return Z_MIN;
+    end
+    return Z_W'(shifted);
+  endfunction
+
+  logic signed [Z_W-1:0] zr_q, zi_q, zr1_q, zi1_q, zr2_q, zi2_q, zr_end_q, zi_end_q;
+  tag_e tag_z;
+  tag_e tag_prod;
+
+  assign tag_z = tag_q[TREE_STAGES+2];
+  assign tag_prod = tag_q[TREE_STAGES+3];
+
+  always_ff @(posedge clk_i) begin
+    zr_q <= scale_z(zr_full + Z_FULL_W'(P));
+    zi_q <= scale_z(zi_full + Z_FULL_W'(P));
+    if (tag_z != TAG_NONE) begin
+      zr1_q <= zr_q;
+      zi1_q <= zi_q;
+      zr2_q <= zr1_q;
+      zi2_q <= zi1_q;
+    end
+    if (tag_z == TAG_LAST) begin
+      zr_end_q <= zr_q;
+      zi_end_q <= zi_q;
+    end
+  end
+
+  // TWO-BLOCK ROTATION
+  logic signed [ZP_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
+  logic signed [ACC_W-1:0] acc_re_q, acc_im_q;
+  logic signed [ZP_W:0] rot_re, rot_im;
+
+  always_ff @(posedge clk_i) begin
+    prod_rr_q <= zr_q * zr2_q;
+    prod_ii_q <= zi_q * zi2_q;
+    prod_ir_q <= zi_q * zr2_q;
+    prod_ri_q <= zr_q * zi2_q;
+  end
+
+  assign rot_re = ((ZP_W + 1)'(prod_rr_q) + (ZP_W + 1)'(prod_ii_q)) >>> R_SHIFT;
+  assign rot_im = ((ZP_W + 1)'(prod_ir_q) - (ZP_W + 1)'(prod_ri_q)) >>> R_SHIFT;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end else if (clear_i) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end else if (tag_prod == TAG_SUM || tag_prod == TAG_LAST) begin
+      acc_re_q <= acc_re_q + ACC_W'(rot_re);
+      acc_im_q <= acc_im_q + ACC_W'(rot_im);
+    end
+  end
+
+  // SOLVE PIPELINE VALID
+  // The chain starts in the cycle after block E reaches the accumulator.
+  logic [SOLVE_STAGES:0] solve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solve_q <= '0;
+    end else if (clear_i) begin
+      solve_q <= '0;
+    end else begin
+      solve_q <= {solve_q[SOLVE_STAGES-1:0], tag_prod == TAG_LAST};
+    end
+  end
+
+  assign done_o = solve_q[SOLVE_STAGES];
+
+  // NORMALIZATION
+  function automatic logic [5:0] redundant(input logic [ACC_W-1:0] v);
+    logic [5:0] count;
+    count = 6'(ACC_W - 1);
+    for (int i = 0; i < ACC_W - 1; i++) begin
+      if (v[i] != v[ACC_W-1]) begin
+        count = 6'(ACC_W - 2 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [5:0] min_shift(input logic [ACC_W-1:0] a, input logic [ACC_W-1:0] b);
+    logic [5:0] sa, sb;
+    sa = redundant(a);
+    sb = redundant(b);
+    return (sa < sb) ? sa : sb;
+  endfunction
+
+  logic [ACC_W-1:0] rate_re_q, rate_im_q, end_re_q, end_im_q;
+  logic [5:0] rate_shift_q, end_shift_q;
+  logic signed [CORDIC_W-1:0] rate_x_q, rate_y_q, end_x_q, end_y_q;
+
+  always_ff @(posedge clk_i) begin
+    rate_re_q    <= acc_re_q;
+    rate_im_q    <= acc_im_q;
+    end_re_q     <= ACC_W'(zr_end_q);
+    end_im_q     <= ACC_W'(zi_end_q);
+    rate_shift_q <= min_shift(acc_re_q, acc_im_q);
+    end_shift_q  <= min_shift(ACC_W'(zr_end_q), ACC_W'(zi_end_q));
+  end
+
+  function automatic logic [CORDIC_W-1:0] top(input logic [ACC_W-1:0] v, input logic [5:0] shift);
+    return CORDIC_W'((v << shift) >> (ACC_W - CORDIC_W));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    rate_x_q <= top(rate_re_q, rate_shift_q);
+    rate_y_q <= top(rate_im_q, rate_shift_q);
+    end_x_q  <= top(end_re_q, end_shift_q);
+    end_y_q  <= top(end_im_q, end_shift_q);
+  end
+
+  // ANGLES
+  logic [ANG_W-1:0] rate_angle, end_angle;
+
+  svl_timing_cordic #(
+      .IN_W (CORDIC_W),
+      .ANG_W(ANG_W)
+  ) u_cordic_rate (
+      .clk_i  (clk_i),
+      .x_i    (rate_x_q),
+      .y_i    (rate_y_q),
+      .angle_o(rate_angle)
+  );
+
+  svl_timing_cordic #(
+      .IN_W (CORDIC_W),
+      .ANG_W(ANG_W)
+  ) u_cordic_end (
+      .clk_i  (clk_i),
+      .x_i    (end_x_q),
+      .y_i    (end_y_q),
+      .angle_o(end_angle)
+  );
+
+  // STEP AND CENTRE
+  localparam int DMUL_W = ANG_W + 17;
+  localparam int EXT_W = ANG_W + 7;
+  localparam logic signed [DMUL_W-1:0] ROUND_HALF = DMUL_W'(1) << 15;
+  localparam logic signed [DMUL_W-1:0] STEP_MAX = DMUL_W'(1) << 16;
+
+  logic signed [DMUL_W-1:0] step_mul_q;
+  logic signed [EXT_W-1:0] extend_q;
+  logic [ANG_W-1:0] phase_end_q;
+  logic signed [DMUL_W-1:0] step_round;
+  logic [ANG_W-1:0] phase_load;
+
+  always_ff @(posedge clk_i) begin
+    step_mul_q  <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE));
+    extend_q    <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL);
+    phase_end_q <= end_angle;
+  end
+
+  assign step_round = (step_mul_q + ROUND_HALF) >>> 16;
+  assign phase_load = phase_end_q + ANG_W'(extend_q >>> 2);
+
+  always_ff @(posedge clk_i) begin
+    if (step_round < 0) begin
+      delta_o <= '0;
+    end else if (step_round > STEP_MAX) begin
+      delta_o <= STEP_W'(STEP_MAX);
+    end else begin
+      delta_o <= STEP_W'(step_round);
+    end
+    centre_o <= -phase_load;
+  end
+
+  `SVL_ASSERT_INIT(a_solve_depth, SOLVE_STAGES == 13 && CORDIC_STAGES == 1 + 16 / 2)
+  `SVL_ASSERT(a_acc_range, acc_re_q[ACC_W-1:ACC_W-2] != 2'b01 && acc_re_q[ACC_W-1:ACC_W-2] != 2'b10,
+              clk_i, rst_ni)
+  `SVL_ASSERT(a_done_known, !done_o || !$isunknown({delta_o, centre_o}), clk_i, rst_ni)
+
+endmodule
