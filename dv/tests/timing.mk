@@ -1,0 +1,21 @@
+TESTS += timing timing96
+timing_TOP := svl_timing_tb
+timing_MODULE := test_timing
+timing_PARAMS := P=32
+timing_FILELIST := dv/tb/sources.f
+timing_RANDOM_INIT := 1
+timing96_TOP := svl_timing_tb
+timing96_MODULE := test_timing96
+timing96_PARAMS := P=96
+timing96_FILELIST := dv/tb/sources.f
+timing96_RANDOM_INIT := 1
+
+# Timing sweep over 200,000 symbols per point, kept out of the CI test set
+timing_sweep_TOP := svl_timing_tb
+timing_sweep_MODULE := test_timing_sweep
+timing_sweep_PARAMS := P=32
+timing_sweep_FILELIST := dv/tb/sources.f
+
+.PHONY: timing-sweep
+timing-sweep:
+	$(MAKE) sim-poppy-timing_sweep TESTS=timing_sweep BUILD=$(BUILD)
