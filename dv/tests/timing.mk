@@ -11,6 +11,7 @@ timing96_FILELIST := dv/tb/sources.f
 timing96_RANDOM_INIT := 1
 
 # Timing sweep over 200,000 symbols per point, kept out of the CI test set
+LONG_TESTS += timing_sweep
 timing_sweep_TOP := svl_timing_tb
 timing_sweep_MODULE := test_timing_sweep
 timing_sweep_PARAMS := P=32
@@ -18,4 +19,4 @@ timing_sweep_FILELIST := dv/tb/sources.f
 
 .PHONY: timing-sweep
 timing-sweep:
-	$(MAKE) sim-poppy-timing_sweep TESTS=timing_sweep BUILD=$(BUILD)
+	$(MAKE) sim-poppy-timing_sweep BUILD=$(BUILD)
