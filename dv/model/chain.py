@@ -131,7 +131,7 @@ class ChainModel:
     def __init__(self, p):
         self.p = p
 
-    def front(self, lanes, epoch, cfgs, restart, coef=None):
+    def front(self, lanes, epoch, cfgs, restart, coef=None, trace=None):
         from model.cd import CdModel
         from model.fe import LAT_FE, FeModel
         from model.tloop import TimingGroup
@@ -147,6 +147,9 @@ class ChainModel:
         coef = coef or {}
         cd = CdModel(p).run(x, y, valid, cd_epoch, [c["cd"]["bypass"] for c in cfgs],
                             [c["cd"]["bank"] for c in cfgs], **coef)
+        if trace is not None:
+            trace["fe"] = {"x": x, "y": y, "valid": valid, "epoch": cd_epoch}
+            trace["cd"] = cd
         group = TimingGroup(p)
         eb = []
         for c in range(cycles):
@@ -165,7 +168,7 @@ class ChainModel:
         p, cycles = self.p, len(lanes) if eb is None else len(eb)
         restart = np.zeros(cycles, dtype=bool) if restart is None else np.asarray(restart, dtype=bool)
         if eb is None:
-            eb = self.front(lanes, epoch, cfgs, restart, coef)
+            eb = self.front(lanes, epoch, cfgs, restart, coef, trace)
         lp = lat_pilot(p)
         eq_model, foe_model, cpr_model = eq.EqModel(p), foe.FoeModel(p), cpr.CprModel(p)
         pilot_model, demap_model = pilot.PilotModel(p), demap.DemapModel(p)
@@ -193,6 +196,8 @@ class ChainModel:
                 result = foe_model.cycle(True, rec["epoch"], bool(rec["usable"]), rec["out"][0], rec["out"][1],
                                          cfg["foe"], restart=bool(restart[c]))
                 foe_out[c + foe.LAT] = dict(rec, out=result[:2], ph0=result[2], dw=result[3])
+                if trace is not None:
+                    trace.setdefault("foe", []).append(foe_out[c + foe.LAT])
             else:
                 foe_model.cycle(False, 0, False, None, None, cfg["foe"], restart=bool(restart[c]))
                 foe_out[c + foe.LAT] = rec
@@ -222,6 +227,8 @@ class ChainModel:
                                                        pilot_state["restart"])
                 pilot_state["restart"] = False
                 pilot_out[c + lp] = {"valid": True, "epoch": rec["epoch"], "x": ox, "y": oy, "fx": fx, "fy": fy}
+                if trace is not None:
+                    trace.setdefault("pilot", []).append(pilot_out[c + lp])
 
             # demapper
             demap_state["restart"] |= bool(restart[c])
