@@ -16,6 +16,7 @@ ALL_TESTS := $(TESTS) $(LONG_TESTS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f rtl/*/*.f dv/tb/*.sv dv/tb/*.f)
 include tools/sim.mk
 include tools/elab.mk
+include tools/synth.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
