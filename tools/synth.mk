@@ -1,0 +1,32 @@
+# SLOW CORNER, RVT
+GATESYN ?= gatesyn
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC = syn/svl.sdc
+SYNTH_THREADS ?= 4
+
+# The RAM wrapper has no macro mapping yet, and its arrays exceed the register
+# memory limit, so it stays a black box in every run.
+SYNTH_BLACKBOX = svl_ram_1r1w
+
+UNIT ?= svl_top
+P ?= 32
+
+# $(1): top, $(2): P, $(3): output folder
+define synth_run
+	@mkdir -p $(3)
+	$(GATESYN) tools/synth.tcl top $(1) param P=$(2) filelist $(FILELIST) sdc $(SYNTH_SDC) \
+	  out $(3) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
+	  blackbox "$(SYNTH_BLACKBOX)" > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
+	@cat $(3)/summary.txt
+endef
+
+.PHONY: synth synth-unit
+synth-unit:
+	$(call synth_run,$(UNIT),$(P),$(BUILD)/synth/$(UNIT)_P$(P))
+
+synth:
+	$(call synth_run,$(TOP),$(P),$(BUILD)/synth/$(TOP)_P$(P))
