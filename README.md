@@ -58,7 +58,23 @@ simulator of record and on Verilator). `.ci/run` installs the Python packages of
 
 ## Measured results
 
-None yet. Results are added here with the make target that measured them.
+Small build (P = 32) unless stated. Figures come from the runs named, on the
+simulator of record; target figures not listed here have not been measured
+yet (see `doc/known_issues.rst`).
+
+| result | figure | target | make target |
+|---|---|---|---|
+| end-to-end QPSK (CD, 300 ppm, rotation, offset, phase noise, 16 dB) | hard decisions equal to the transmitted bits on about 19,000 symbols per polarization after lock | | `sim-poppy-top` |
+| chain model against the RTL | bit-exact at every unit boundary and on all 1,062 beats | | `sim-poppy-top_bittrue` |
+| ADC-to-LLR latency, EB excluded | 134 cycles, equal to the LATENCY register | at most 200 (large build) | `sim-poppy-top` |
+| CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-poppy-cd_sqnr` |
+| CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-poppy-cd_sqnr96` |
+| timing lock at 100 / 300 / 500 ppm, 12 dB | 5,856 / 9,311 / 12,254 symbols | 20,000 | `sim-poppy-timing` |
+| RMS timing error after lock, 100 / 300 / 500 ppm | 1.06 / 1.47 / 1.08 % UI | 2 % UI | `sim-poppy-timing` |
+| frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-poppy-foe` |
+| DPLL capture at 0.1/T, Kp = 2^-4, Ki = 2^-7, L = 32 | not captured | 0.1/T | `sim-poppy-cpr` |
+
+Slow-corner synthesis of each unit alone is in `doc/timing.rst`.
 
 ## Known issues
 
