@@ -134,8 +134,6 @@ and fill bound are repeated as immediate assertions under ``FORMAL``.
 Formal proof
 ------------
 
-``formal/svl_ebuf.sby`` proves the five immediate assertions by k-induction
-(depth 4) at P = 32, with reset asserted in the first cycle and ``skip_i`` only
-on valid input. The same proof also passes at P = 96. It is not yet part of a
-make target.
-
+``make formal-ebuf`` proves the immediate assertions under ``FORMAL`` by
+k-induction, with reset asserted in the first cycle and ``skip_i`` only on a
+valid input block, and its cover task shows the checked situations reachable.

@@ -42,31 +42,25 @@ module svl_ebuf
   // WRITE SHIFTER
   // The input lands at slot keep, so the shifter needs log2(2P) levels and the
   // read side none.
-  smp_t [SHIFT_W:0][SLOTS-1:0] x_shift, y_shift;
-  logic [SHIFT_W:0][SLOTS-1:0] epoch_shift;
+  // Each level is built in place from the top slot down, so a slot reads its
+  // source before that source is overwritten.
+  smp_t x_placed[SLOTS];
+  smp_t y_placed[SLOTS];
+  logic epoch_placed[SLOTS];
 
-  for (genvar i = 0; i < SLOTS; i++) begin : g_place
-    if (i < EP) begin : g_input
-      assign x_shift[0][i] = x_i[i];
-      assign y_shift[0][i] = y_i[i];
-      assign epoch_shift[0][i] = side_i.epoch;
-    end else begin : g_empty
-      assign x_shift[0][i] = '0;
-      assign y_shift[0][i] = '0;
-      assign epoch_shift[0][i] = 1'b0;
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      x_placed[i] = (i < EP) ? x_i[i%EP] : '0;
+      y_placed[i] = (i < EP) ? y_i[i%EP] : '0;
+      epoch_placed[i] = (i < EP) ? side_i.epoch : 1'b0;
     end
-  end
-
-  for (genvar b = 0; b < SHIFT_W; b++) begin : g_level
-    for (genvar i = 0; i < SLOTS; i++) begin : g_slot
-      if (i >= (1 << b)) begin : g_move
-        assign x_shift[b+1][i] = keep[b] ? x_shift[b][i-(1<<b)] : x_shift[b][i];
-        assign y_shift[b+1][i] = keep[b] ? y_shift[b][i-(1<<b)] : y_shift[b][i];
-        assign epoch_shift[b+1][i] = keep[b] ? epoch_shift[b][i-(1<<b)] : epoch_shift[b][i];
-      end else begin : g_fill
-        assign x_shift[b+1][i] = keep[b] ? '0 : x_shift[b][i];
-        assign y_shift[b+1][i] = keep[b] ? '0 : y_shift[b][i];
-        assign epoch_shift[b+1][i] = keep[b] ? 1'b0 : epoch_shift[b][i];
+    for (int b = 0; b < SHIFT_W; b++) begin
+      if (keep[b]) begin
+        for (int i = SLOTS - 1; i >= 0; i--) begin
+          x_placed[i] = (i >= (1 << b)) ? x_placed[(i+SLOTS-(1<<b))%SLOTS] : '0;
+          y_placed[i] = (i >= (1 << b)) ? y_placed[(i+SLOTS-(1<<b))%SLOTS] : '0;
+          epoch_placed[i] = (i >= (1 << b)) ? epoch_placed[(i+SLOTS-(1<<b))%SLOTS] : 1'b0;
+        end
       end
     end
   end
@@ -75,9 +69,9 @@ module svl_ebuf
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < SLOTS; i++) begin
       if (FILL_W'(i) >= keep) begin
-        x_buf_q[i] <= x_shift[SHIFT_W][i];
-        y_buf_q[i] <= y_shift[SHIFT_W][i];
-        epoch_buf_q[i] <= epoch_shift[SHIFT_W][i];
+        x_buf_q[i] <= x_placed[i];
+        y_buf_q[i] <= y_placed[i];
+        epoch_buf_q[i] <= epoch_placed[i];
       end else if (emit) begin
         // Only slots below 2P get here, because keep is below 2P.
         x_buf_q[i] <= x_buf_q[(i+EP)%SLOTS];
