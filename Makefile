@@ -20,7 +20,7 @@ include tools/synth.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
-.PHONY: all ci lint test elab clean dpll-float
+.PHONY: all ci lint test elab clean dpll-float mutants
 all: lint test elab
 
 # The CI set: every check must pass, then one closing count of all test results.
@@ -77,6 +77,12 @@ test-%: sim-poppy-% sim-verilator-%
 	@true
 
 test: $(TESTS:%=test-%)
+
+# MUTANTS
+# Each row of dv/mutants/table.tsv is applied to a copy of the RTL and must be
+# caught by its test.
+mutants:
+	$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants
 
 # MODELS
 # Floating-point DPLL response and pull-in tables quoted in doc/units/svl_cpr.rst.
