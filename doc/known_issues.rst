@@ -37,6 +37,35 @@ Targets and conflicts
   the CI set yet. Their test benches exist in part (``make timing-sweep``,
   ``make dpll-float``) and are not run by CI.
 
+Timing closure
+--------------
+
+Slow-corner synthesis of each unit alone (``make synth-unit``, figures in
+``doc/timing.rst``) misses 3.125 ns in the pre-layout report on these paths,
+although every unit but svl_cpr meets it by the synthesis tool's layout
+estimate. The fixes belong in the RTL and are not yet made.
+
+- svl_cpr (-348 ps report, -5 ps estimate): the V&V vectoring CORDIC does three
+  iterations per stage, and the DPLL lane phase path.
+- svl_cpr_loop alone at P = 96 (-196 ps report, +10 ps estimate) and
+  svl_cpr_dpll at P = 96 (-325 ps report): measured with the configuration tags
+  as input ports, so the loop's slack inside svl_cpr is not yet known.
+- svl_eq (-426 ps): pre-adder, product and rounding in one stage behind a
+  window register with a fan-out of 21.
+- svl_foe (-390 ps) and svl_tloop (-186 ps): two dependent CORDIC iterations
+  per stage.
+- svl_cd (-244 ps): the coefficient bank select feeds the complex product in
+  the same cycle.
+- svl_pilot (-94 ps): the 256-candidate longest-run tree in one cycle.
+- svl_demap (-8 ps): round, shift and saturate in one stage.
+- svl_interp: the Farrow multiply-accumulate, the Gardner product and the
+  estimator product stages show -0.36 to -0.52 ns in the report when
+  synthesized inside their units. Splitting them pushes the interpolator past
+  its 10-cycle budget.
+- The whole design has not been synthesized (about 6.6 million cells from the
+  unit runs), nor any unit at P = 96 except the DPLL loop. Hold, the fast
+  corner, layout and equivalence have not been run.
+
 Design limits
 -------------
 
@@ -57,7 +86,23 @@ Design limits
   pilot offset. Different offsets need the X/Y realignment, which is not built.
 - Timing-loop jitter peaking: at 300 ppm and 12 dB with 0.05 UI of sinusoidal
   timing jitter near 1 MHz the RMS timing error after lock is 5.8% UI against
-  1.0% near 300 kHz (model and RTL agree).
+  1.0% near 300 kHz (model and RTL agree). The sweep point
+  ``test_timing_sweep.test_sweep_300ppm_fast_jitter`` (``make timing-sweep``,
+  not in CI) fails for this reason. The cause is the 22-cycle loop delay, and
+  the requirements name no jitter tolerance point.
+- The timing loop's ``stat_o.lock`` is a time-out (256 tracked blocks), not a
+  lock detector.
+- The NCO step is at least 1, so a far end at or faster than the nominal rate
+  sits on the zero clamp.
+- Timing acquisition needs the dispersion compensated. After reset the CD unit
+  is in bypass, so on a dispersive link a relock must follow the first
+  coefficient commit.
+- If the equalizer input stalls longer than the EB ever allows, a waiting tap
+  update is forced in early and results then depend on where the idles fall.
+- The frequency estimator's precision depends on its window. At WIN_LOG2 2 and
+  AVG_SHIFT 3 a run at 12 dB showed a worst error of 0.003/T.
+- The equalizer is large (about 2.4 million cells at P = 32 in synthesis), so
+  layout will need reduced sizes or a unit-by-unit flow.
 
 Not built yet
 -------------
@@ -92,3 +137,16 @@ Verification gaps
 - There is no large-build top-level test.
 - The float twin of the chain has no make target and no measured error bound.
 - The equalizer's convergence at P = 96 runs on one seed.
+- The bit-true comparison of the chain model with the RTL
+  (``make sim-poppy-top_bittrue``) covers one seed and one scenario at P = 32.
+  It takes the register block's outputs from the RTL, and it does not compare
+  the error return, the NCO ports or the status outputs at their own nets.
+- The idle spacing rule is exercised by forced skip patterns in the small build
+  only. The lock runs see no idle, the large-build forced test one.
+- The timing-group tests run without dispersion, with the FE and CD units
+  bypassed. Acquisition with dispersion is covered only at the top level.
+- A relock forced at odd EB write parity is not a directed test. The parity
+  rule is checked through the bit-true timing-loop model.
+- ``dv/model/chain.py`` defines its test-stream SNR as 2/sigma^2 of
+  unit-power symbols, 3 dB away from the channel model's SNR = 2/sigma^2 of
+  +/-1 +/- j symbols. The bit-true comparison does not depend on it.
