@@ -144,7 +144,8 @@ module svl_pilot_lock
               if (checked) begin
                 if (alive_d == '0) begin
                   state_d = ST_SEARCH;
-                end else if (checks_d >= checks_min && $onehot(alive_d)) begin
+                end else if (checks_d >= checks_min && alive_d != '0
+                             && (alive_d & (alive_d - 1'b1)) == '0) begin
                   state_d = ST_LOCK;
                   rot_d   = '0;
                   for (int r = 0; r < 4; r++) begin
