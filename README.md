@@ -74,7 +74,8 @@ yet (see `doc/known_issues.rst`).
 | frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-poppy-foe` |
 | DPLL capture at 0.1/T, Kp = 2^-4, Ki = 2^-7, L = 32 | not captured | 0.1/T | `sim-poppy-cpr` |
 
-Slow-corner synthesis of each unit alone is in `doc/timing.rst`.
+Slow-corner synthesis of each unit alone is in `doc/timing.rst`, the formal
+proofs (`make formal`) in `doc/formal.rst`.
 
 ## Known issues
 
