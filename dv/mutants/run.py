@@ -42,11 +42,16 @@ def run(row, work, limit, seed):
         (copy / name).symlink_to(ROOT / name)
     target = copy / row["path"]
     lines = target.read_text().splitlines(keepends=True)
-    current = lines[row["line"] - 1]
-    if current.strip() != row["old"]:
-        return "line gone"
+    # A line that moved keeps its row: the text is found again if it is unique.
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    current = lines[index]
     indent = current[:len(current) - len(current.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     try:
         proc = subprocess.run(["make", "-C", str(copy), f"sim-poppy-{row['test']}",
@@ -63,13 +68,15 @@ def run(row, work, limit, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", nargs="*", help="run only rows caught by these tests")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--seed", default="1")
     args = parser.parse_args()
 
     work = Path(args.work)
-    selected = [r for r in rows() if not args.tests or r["test"] in args.tests]
+    selected = [r for r in rows() if (not args.tests or r["test"] in args.tests)
+                and (not args.ids or r["id"] in args.ids)]
     if not selected:
         print("mutants: no row selected")
         return 1
