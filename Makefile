@@ -20,13 +20,14 @@ include tools/synth.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
-.PHONY: all ci lint test elab clean dpll-float mutants
+.PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
 all: lint test elab
 
 # The CI set: every check must pass, then one closing count of all test results.
 ci:
 	$(MAKE) lint elab
-	$(MAKE) -k test; status=$$?; \
+	$(MAKE) -k test formal; status=$$?; \
+	  $(MAKE) coverage-report || status=1; \
 	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/poppy/%/results.xml) \
 	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
@@ -53,7 +54,7 @@ vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST)
 define verilator_build
 $(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
 	@mkdir -p $$(@D)
-	$(PYTHON) dv/run_verilator.py build --top $($(1)_TOP) --build $$(@D) \
+	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
 	  > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
 	@touch $$@
@@ -83,6 +84,9 @@ test: $(TESTS:%=test-%)
 # caught by its test.
 mutants:
 	$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants
+
+mutants-equiv:
+	cd dv/mutants && $(PYTHON) equiv.py $(abspath $(BUILD))/mutants-equiv
 
 # MODELS
 # Floating-point DPLL response and pull-in tables quoted in doc/units/svl_cpr.rst.

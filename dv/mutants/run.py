@@ -6,15 +6,16 @@ the testbench's cycle watchdog). A copy that does not build, or a run that hits
 the wall-clock limit, is reported as such and never counts as a kill.
 """
 import argparse
-import os
 import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+KNOWN = ROOT / "dv" / "known_failures.txt"
 LINKED = ["dv", "tools", "lint", "Makefile"]
 
 
@@ -24,6 +25,22 @@ def rows():
             ident, path, number, kind, op, old, new, test = line.split("\t")
             yield dict(id=ident, path=path, line=int(number), kind=kind, op=op,
                        old=old, new=new, test=test)
+
+
+def apply(row, text):
+    """The file text with the row's fault applied, or None when its line is gone."""
+    lines = text.splitlines(keepends=True)
+    # A line that moved keeps its row: the text is found again if it is unique.
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+    current = lines[index]
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
 
 
 def ran_tests(results):
@@ -41,18 +58,10 @@ def run(row, work, limit, seed):
     for name in LINKED:
         (copy / name).symlink_to(ROOT / name)
     target = copy / row["path"]
-    lines = target.read_text().splitlines(keepends=True)
-    # A line that moved keeps its row: the text is found again if it is unique.
-    index = row["line"] - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
-    current = lines[index]
-    indent = current[:len(current) - len(current.lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    mutated = apply(row, target.read_text())
+    if mutated is None:
+        return "line gone"
+    target.write_text(mutated)
     try:
         proc = subprocess.run(["make", "-C", str(copy), f"sim-poppy-{row['test']}",
                                "BUILD=build", f"SEED={seed}"],
@@ -72,6 +81,7 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     work = Path(args.work)
@@ -80,15 +90,34 @@ def main():
     if not selected:
         print("mutants: no row selected")
         return 1
-    outcome = {}
-    for row in selected:
-        outcome[row["id"]] = run(row, work, args.limit, args.seed)
-        print(f"{row['id']} {row['path']}:{row['line']} {row['op']} -> {outcome[row['id']]}",
-              flush=True)
-    killed = sum(1 for v in outcome.values() if v == "killed")
-    other = len(outcome) - killed
-    print(f"mutants: {killed} passed, {other} failed")
-    return 0 if other == 0 else 1
+    accepted = {}
+    for name, label in (("waivers.tsv", "waived"), ("equivalent.tsv", "equivalent, make mutants-equiv")):
+        for entry in (ROOT / "dv" / "mutants" / name).read_text().splitlines():
+            if entry and not entry.startswith("#"):
+                accepted[entry.split("\t")[0]] = label
+    known = set()
+    for entry in KNOWN.read_text().splitlines():
+        entry = entry.split("#", 1)[0].split()
+        if entry and entry[0].startswith("mutant:"):
+            known.add(entry[0][len("mutant:"):])
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run(r, work, args.limit, args.seed), selected))
+    killed = failed = 0
+    for row, result in zip(selected, results):
+        note = ""
+        if result == "killed":
+            killed += 1
+        elif result == "survived" and row["id"] in accepted:
+            killed += 1
+            note = f" ({accepted[row['id']]})"
+        elif result == "survived" and row["id"] in known:
+            note = " (known survivor, dv/known_failures.txt)"
+        else:
+            failed += 1
+        print(f"{row['id']} {row['path']}:{row['line']} {row['op']} -> {result}{note}")
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

@@ -384,3 +384,19 @@ async def test_coefficient_port(dut):
                        got["rdata"][c + 1])
     assert mismatch.size == 0, f"{mismatch.size} read-backs differ"
     assert np.all(got["bank_use"][:cycles] == 0)
+
+
+@cocotb.test()
+async def test_readback_after_reset(dut):
+    """Both banks are zero after reset, so every read-back returns zero until a write."""
+    from cocotb.triggers import FallingEdge
+    await reset(dut)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    seen = []
+    for cycle in range(6):
+        dut.coef_bank_i.value = cycle & 1
+        dut.coef_addr_i.value = 5 * cycle
+        await FallingEdge(dut.clk_i)
+        seen.append(int(dut.coef_rdata_o.value))
+    assert not any(seen), f"read-back after reset returned {[hex(v) for v in seen]}"

@@ -271,3 +271,28 @@ async def run_cycles_after_reset(dut, ports):
         getattr(dut, name).value = value
     dut.rst_ni.value = 1
     return await run_cycles(dut, ports, ["m_axis_tvalid_o", "m_axis_tdata_o", "m_axis_tuser_o"])
+
+
+@cocotb.test()
+async def test_out_epoch_before_first_block(dut):
+    """out_epoch_o is 0 from reset until the first valid block loads the working epoch."""
+    from cocotb.triggers import FallingEdge
+    p = build_p(dut)
+    rng = np.random.default_rng(31)
+    stream = Stream(rng, p, 40)
+    stream.valid[:] = False
+    stream.valid[20:] = True
+    stream.epoch[:] = 1
+    dut.m_axis_tready_i.value = 1
+    ports = stream.ports()
+    for name, value in ports[0].items():
+        getattr(dut, name).value = value
+    await start_clock_reset(dut)
+    seen = []
+    for t, values in enumerate(ports):
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        await FallingEdge(dut.clk_i)
+        seen.append(int(dut.out_epoch_o.value))
+    assert not any(seen[:20]), f"out_epoch_o is 1 before the first valid block (cycles {seen[:20]})"
+    assert all(seen[21:]), "out_epoch_o did not take the epoch of the first valid block"

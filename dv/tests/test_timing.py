@@ -529,3 +529,19 @@ async def test_restart_relock(dut):
     pulses = np.flatnonzero(rec.load)
     assert pulses.size == 2 and pulses[1] > restart, f"expected a second preload, saw {pulses}"
     check_timing(dut, stim, rec, "after restart", start_cycle=restart)
+
+
+@cocotb.test()
+async def test_status_after_reset(dut):
+    """Lock and acquisition status stay low after reset and after a restart, until acquisition."""
+    p = build_p(dut)
+    rng = np.random.default_rng(53)
+    cycles = 100
+    stim = Stimulus(p, cycles)
+    stim.set_stream(*random_stream(rng, p, cycles))
+    stim.force[:] = True
+    stim.restart[50] = True
+    await reset(dut)
+    rec = await drive(dut, stim)
+    assert not rec.acq_done.any(), f"acq_done high in cycle {int(np.argmax(rec.acq_done))}, before acquisition"
+    assert not rec.lock.any(), f"lock high in cycle {int(np.argmax(rec.lock))}, before any tracked block"
