@@ -23,11 +23,13 @@ include tools/synth.mk
 .PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
 all: lint test elab
 
-# The CI set: every check must pass, then one closing count of all test results.
+# The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
+# all pass, then one closing count of all test results.
 ci:
 	$(MAKE) lint elab
 	$(MAKE) -k test formal; status=$$?; \
 	  $(MAKE) coverage-report || status=1; \
+	  $(MAKE) mutants mutants-equiv || status=1; \
 	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/poppy/%/results.xml) \
 	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
