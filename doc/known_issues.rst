@@ -18,6 +18,14 @@ Failing tests
   outputs on one polarization. The CMA convergence test with timeout and
   perturbed restart and the X/Y correlation re-seed are not built yet.
 
+- Coverage (``make coverage-report``): the cover points ``top.stall_burst``
+  (bursts of 1 and 2 cycles), ``top.eb_idle_in_window``, ``top.pol_map``
+  (exchanged polarizations) and ``regs.strobe`` (8 of 16 patterns) have unhit
+  bins. They are listed in ``dv/known_failures.txt`` as ``cover:`` entries.
+- Mutants (``make mutants``): M17 and M23 survive and look equivalent by
+  inspection but are not proved, and M30 needs a test whose CD product reaches
+  (-32768) x (-32768). They are listed as ``mutant:`` entries.
+
 Targets and conflicts
 ---------------------
 
@@ -136,6 +144,16 @@ Verification gaps
   set in use is not covered.
 - There is no large-build top-level test.
 - The float twin of the chain has no make target and no measured error bound.
+- Verilator counts procedural lines only, so datapath written as continuous
+  assignments is barely measured by line coverage, and toggle and expression
+  coverage are not measured. Arms that end in a ``return`` are excluded because
+  Verilator 5.052 never counts them, which also hides the saturation arms of a
+  few rounding functions.
+- Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
+  X/Y assignment are not proved, the pilot proof relies on the unit's own alive
+  mask, and the register proof takes the CD bank in use as an input.
+- The mutant draw does not skip continuation lines of multi-line assertions
+  (row M10 mutates one).
 - The equalizer's convergence at P = 96 runs on one seed.
 - The bit-true comparison of the chain model with the RTL
   (``make sim-poppy-top_bittrue``) covers one seed and one scenario at P = 32.

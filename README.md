@@ -50,8 +50,9 @@ make ci
 ```
 
 which runs `lint` (Verilator and slang on both builds), `elab` (the synthesis
-tool's elaboration check on both builds) and `test` (every cocotb test on the
-simulator of record and on Verilator). `.ci/run` installs the Python packages of
+tool's elaboration check on both builds), `test` (every cocotb test on the
+simulator of record and on Verilator), `formal`, the coverage report and the
+mutants. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-poppy-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
 `tools/README.rst`.
@@ -74,8 +75,16 @@ yet (see `doc/known_issues.rst`).
 | frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-poppy-foe` |
 | DPLL capture at 0.1/T, Kp = 2^-4, Ki = 2^-7, L = 32 | not captured | 0.1/T | `sim-poppy-cpr` |
 
-Slow-corner synthesis of each unit alone is in `doc/timing.rst`, the formal
-proofs (`make formal`) in `doc/formal.rst`.
+Verification beyond the tests, each run by `make ci`:
+
+| check | result | make target |
+|---|---|---|
+| line and branch coverage on Verilator, all tests | 99.4% of lines and 98.7% of branch arms; four cover points of the test plan have unhit bins (known issues) | `coverage-report` (`doc/coverage.rst`) |
+| SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock) | all proved by induction | `formal` (`doc/formal.rst`) |
+| 30 deliberate RTL faults | 24 killed, 1 proved equivalent, 2 waived, 3 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
+
+Slow-corner synthesis of each unit alone is in `doc/timing.rst`
+(`make synth-unit`).
 
 ## Known issues
 
