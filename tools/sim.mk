@@ -8,19 +8,19 @@ COCOTB_GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --p
 # does not, so the results file is read as well.
 # $(1): test name, with $(1)_TOP, $(1)_MODULE and $(1)_PARAMS set by dv/tests/*.mk;
 # $(1)_FILELIST replaces the design list; $(1)_RANDOM_INIT starts every state element of the top from a random value.
-define poppy_test
-sim-poppy-$(1):
-	@mkdir -p $(BUILD)/poppy/$(1)
-	@rm -f $(BUILD)/poppy/$(1)/results.xml
+define sim_test
+sim-$(1):
+	@mkdir -p $(BUILD)/sim/$(1)
+	@rm -f $(BUILD)/sim/$(1)/results.xml
 	COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
-	COCOTB_RESULTS_FILE=$(abspath $(BUILD)/poppy/$(1)/results.xml) \
+	COCOTB_RESULTS_FILE=$(abspath $(BUILD)/sim/$(1)/results.xml) \
 	COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) \
 	GPI_USERS="$(COCOTB_GPI_USERS)" PYTHONPATH=$(abspath dv):$(abspath dv/tests) \
 	$(POPPY) sim -f $(or $($(1)_FILELIST),$(FILELIST)) --top $($(1)_TOP) $(addprefix -G,$($(1)_PARAMS)) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) \
 	  $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $($(1)_TOP)) \
-	  > $(BUILD)/poppy/$(1)/sim.log 2>&1 || (tail -40 $(BUILD)/poppy/$(1)/sim.log; exit 1)
-	@$(PYTHON) dv/check_results.py $(BUILD)/poppy/$(1)/results.xml
+	  > $(BUILD)/sim/$(1)/sim.log 2>&1 || (tail -40 $(BUILD)/sim/$(1)/sim.log; exit 1)
+	@$(PYTHON) dv/check_results.py $(BUILD)/sim/$(1)/results.xml
 endef
 
-$(foreach t,$(ALL_TESTS),$(eval $(call poppy_test,$(t))))
+$(foreach t,$(ALL_TESTS),$(eval $(call sim_test,$(t))))
