@@ -30,7 +30,7 @@ ci:
 	$(MAKE) -k test formal; status=$$?; \
 	  $(MAKE) coverage-report || status=1; \
 	  $(MAKE) mutants mutants-equiv || status=1; \
-	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/poppy/%/results.xml) \
+	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/sim/%/results.xml) \
 	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
 
@@ -76,7 +76,7 @@ $(foreach t,$(ALL_TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
   $(eval vbuilt_$(call vkey,$(t)) := 1)$(eval $(call verilator_build,$(t)))))
 $(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 
-test-%: sim-poppy-% sim-verilator-%
+test-%: sim-% sim-verilator-%
 	@true
 
 test: $(TESTS:%=test-%)

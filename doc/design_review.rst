@@ -27,9 +27,9 @@ that covers it. "Not yet covered" means no test exercises the case today.
        extra cycle and take the next valid block from whichever of the next two
        cycles is valid. The EB never emits two idles in a row and idles are at
        least 2P cycles apart.
-     - EB assertions and ``make sim-poppy-timing`` (idle spacing);
-       ``test_idle_invariance`` in ``make sim-poppy-eq``, ``make sim-poppy-foe``
-       and ``make sim-poppy-cpr``
+     - EB assertions and ``make sim-timing`` (idle spacing);
+       ``test_idle_invariance`` in ``make sim-eq``, ``make sim-foe``
+       and ``make sim-cpr``
    * - R2
      - 500 ppm with a 20 to 30 cycle timing loop delay. The offset is 6 to 9
        times the loop's lock-in range, so pull-in by slipping takes several
@@ -39,7 +39,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
        the CD output preloads the loop integrator and the NCO phase, then the
        Gardner loop tracks.
      - ``test_lock_100ppm``, ``test_lock_300ppm``, ``test_lock_500ppm`` in
-       ``make sim-poppy-timing``
+       ``make sim-timing``
    * - R3
      - The integral path built from the reference paper's per-lane errors needs
        prefix, wrap, sum, accumulate and per-lane ramp in one cycle for l = 1.
@@ -47,7 +47,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - The integral error sum is a constant-weight tree of the loop's own
        registered lane errors, and the integral phase enters the loop subtract
        as carry-save operands.
-     - ``test_bit_true_l1``, ``test_bit_true_l2`` in ``make sim-poppy-cpr``
+     - ``test_bit_true_l1``, ``test_bit_true_l2`` in ``make sim-cpr``
    * - R4
      - Small build at Kp = 2^-4 and P = 32. The block recursion is
        e(b+1) = (1 - P*Kp) e(b) = -e(b), a pole at -1, and at BER 1e-3 the
@@ -56,7 +56,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - None inside the required structure. Listed in the known issues, measured
        at the stated settings and at Kp = 2^-5. The large build uses Kp = 2^-6
        with Ki rescaled.
-     - ``test_capture`` in ``make sim-poppy-cpr`` (fails, listed in the known
+     - ``test_capture`` in ``make sim-cpr`` (fails, listed in the known
        issues); the jitter sweep is not yet built
    * - R5
      - The single-cycle proportional loop at P = 96 built lane by lane takes
@@ -73,7 +73,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - Window x[2j-13 .. 2j+1] with tap 7 on the symbol centre, tap parity in
        the specification, centroid from the X filters, X/Y realignment in the
        pilot delay line.
-     - ``make sim-poppy-eq_cma`` and ``make sim-poppy-top`` (both outputs
+     - ``make sim-eq_cma`` and ``make sim-top`` (both outputs
        aligned with their tributaries); X/Y realignment not yet built
    * - R7
      - CMA starting at exactly 45 degree equal-power mixing sits on a saddle,
@@ -83,7 +83,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - X-only phase ends on a dispersion convergence test with a timeout and a
        perturbed restart. An X/Y correlation check after the joint phase
        re-seeds Y.
-     - ``test_cma_45`` in ``make sim-poppy-eq45`` (fails, the fix is not yet
+     - ``test_cma_45`` in ``make sim-eq45`` (fails, the fix is not yet
        built)
    * - R8
      - A frequency offset of 0.124/T. A quarter of the window angles wrap to
@@ -92,7 +92,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - high
      - The smoothed estimate is an unwrapped accumulator of 4*dw updated by the
        wrapped difference.
-     - ``make sim-poppy-foe`` and ``make sim-poppy-foe_offset`` at
+     - ``make sim-foe`` and ``make sim-foe_offset`` at
        +/-(1/8 - 0.002)/T with frequency jitter
    * - R9
      - CD bypass without bulk delay against a dispersion set with about 32
@@ -100,8 +100,8 @@ that covers it. "Not yet covered" means no test exercises the case today.
        samples and moves the pilot grid.
      - medium
      - Every coefficient set and bypass carry the same 32-sample bulk delay.
-     - ``make sim-poppy-cd`` (bypass and bank swaps in traffic, stream
-       continuity); ``make sim-poppy-top_bittrue`` (swap at the top)
+     - ``make sim-cd`` (bypass and bank swaps in traffic, stream
+       continuity); ``make sim-top_bittrue`` (swap at the top)
    * - R10
      - A one-cycle commit switches units at different pipeline depths, so
        blocks recovered under one format get LLRs of the other.
@@ -109,8 +109,8 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - Configuration epoch travelling with the data, units switching on the
        first block of the new epoch, format in tuser, a new commit refused
        until the previous epoch drains.
-     - ``make sim-poppy-regs`` (commit atomicity, commit while pending);
-       ``make sim-poppy-top`` (format switch exactly at the epoch)
+     - ``make sim-regs`` (commit atomicity, commit while pending);
+       ``make sim-top`` (format switch exactly at the epoch)
    * - R11
      - V&V at 0.1/T offset with the estimator off. The fourth power turns 2.51
        rad per symbol, the window sum drops 34.5 dB and flips sign, and V&V
@@ -118,14 +118,14 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - medium
      - V&V must be disabled whenever the estimator is off. N = 0 is not a
        bypass. The DPLL targets run with V&V disabled.
-     - ``test_capture`` in ``make sim-poppy-cpr`` runs with V&V off; a test of
+     - ``test_capture`` in ``make sim-cpr`` runs with V&V off; a test of
        V&V enabled at 0.1/T is not yet built
    * - R12
      - A pilot delay of ceil(256/P) + 3 leaves no cycle for an idle between
        pilots, and the latency table disagreed with the formula by one.
      - medium
      - Delay ceil(256/P) + 4. Latency 134 cycles small and 129 large.
-     - ``make sim-poppy-top`` (latency per unit and in all against the
+     - ``make sim-top`` (latency per unit and in all against the
        LATENCY register)
    * - R13
      - The frequency estimator can settle 1/(4T) off. One noisy window that
@@ -136,7 +136,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - The estimator waits until the equalizer output is usable, acquires the
        offset as the angle of complex window averages, loads the estimate once
        and only then tracks it unwrapped.
-     - ``make sim-poppy-foe_offset`` at +/-(1/8 - 0.002)/T with jitter
+     - ``make sim-foe_offset`` at +/-(1/8 - 0.002)/T with jitter
    * - R14
      - Exchanged X and Y polarizations go undetected. CMA has no preference
        between tributaries, and both pilot seeds are phases of one PRBS, so
@@ -145,7 +145,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - The Y pilot sequence is the X sequence advanced by 256 bits, so the
        pilot search can tell each output's tributary and exchange them in the
        pilot delay line. See the pilot specification.
-     - ``make sim-poppy-pilot`` and ``make sim-poppy-pilot_sync`` (searches
+     - ``make sim-pilot`` and ``make sim-pilot_sync`` (searches
        with X and Y exchanged)
    * - R15
      - A coefficient write soon after a swap commit lands in the bank that the
@@ -153,8 +153,8 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - high
      - Coefficient writes are refused with PSLVERR from the swap commit until
        the multiplier has switched banks, shown in STATUS.SWAP_PENDING.
-     - ``make sim-poppy-regs`` (coefficient writes during a swap);
-       ``make sim-poppy-cd`` (writes racing the swap at the unit)
+     - ``make sim-regs`` (coefficient writes during a swap);
+       ``make sim-cd`` (writes racing the swap at the unit)
    * - R16
      - With l = 1 the integral term of block b+1 needs block b's errors in the
        cycle in which they are first summed, and A for block b+1 is formed a
@@ -164,7 +164,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
        earlier, corrected linearly to the previous block's, so the loop cycle
        never waits for the newest error sum. The CPR specification states which
        block's errors each block uses.
-     - ``test_bit_true_l1`` in ``make sim-poppy-cpr``; the loop met timing
+     - ``test_bit_true_l1`` in ``make sim-cpr``; the loop met timing
        alone at P = 96 in synthesis
    * - R17
      - At two samples per symbol the square-law timing line is real, so it
@@ -172,7 +172,7 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - high
      - A quadrature arm, the block sum of (-1)^k Re(x_k conj(x_{k+1})), forms
        the imaginary part.
-     - ``test_lock_500ppm`` in ``make sim-poppy-timing``
+     - ``test_lock_500ppm`` in ``make sim-timing``
    * - R18
      - The timing preload ignores the EB write parity, so after an odd number
        of skips the loop can start half a symbol off, at Gardner's unstable
@@ -180,5 +180,5 @@ that covers it. "Not yet covered" means no test exercises the case today.
      - high
      - The EB write parity adds half a symbol to the preloaded phase when odd.
      - ``test_loop_bittrue`` and ``test_restart_relock`` in
-       ``make sim-poppy-timing`` (the parity rule is in the bit-true model); a
+       ``make sim-timing`` (the parity rule is in the bit-true model); a
        relock forced at odd parity is not yet a directed test

@@ -185,13 +185,13 @@ breaking one property per checker in a scratch copy, which made the run fail.
    * - target
      - test reused
      - checkers active
-   * - ``sim-poppy-sva_timing``
+   * - ``sim-sva_timing``
      - ``timing`` (timing loop, interpolator and elastic buffer, P = 32)
      - elastic buffer
-   * - ``sim-poppy-sva_regs``
+   * - ``sim-sva_regs``
      - ``regs`` (top level, P = 32)
      - all three
-   * - ``sim-poppy-sva_pilot``
+   * - ``sim-sva_pilot``
      - ``pilot_sync`` (P = 32)
      - pilot lock
 

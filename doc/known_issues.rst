@@ -8,12 +8,12 @@ feature not yet built, with its reason. Tests that fail today are also named in
 Failing tests
 -------------
 
-- ``test_cpr.test_capture`` (``make sim-poppy-cpr``). A frequency offset of
+- ``test_cpr.test_capture`` (``make sim-cpr``). A frequency offset of
   0.1/T is not captured at P = 32 with Kp = 2^-4, Ki = 2^-7, L = 32 and the
   estimator and V&V off. The block-recursion pole at -1 (below) and the limited
   pull-in of the integral path (about 0.02 to 0.03 cycles per symbol in the
   float model) both stand in the way. The same test passes at P = 96.
-- ``test_eq45.test_cma_45`` (``make sim-poppy-eq45``). At exactly 45 degree
+- ``test_eq45.test_cma_45`` (``make sim-eq45``). At exactly 45 degree
   equal-power mixing no seed recovers both polarizations, and some put both
   outputs on one polarization. The CMA convergence test with timeout and
   perturbed restart and the X/Y correlation re-seed are not built yet.
@@ -156,7 +156,7 @@ Verification gaps
   (row M10 mutates one).
 - The equalizer's convergence at P = 96 runs on one seed.
 - The bit-true comparison of the chain model with the RTL
-  (``make sim-poppy-top_bittrue``) covers one seed and one scenario at P = 32.
+  (``make sim-top_bittrue``) covers one seed and one scenario at P = 32.
   It takes the register block's outputs from the RTL, and it does not compare
   the error return, the NCO ports or the status outputs at their own nets.
 - The idle spacing rule is exercised by forced skip patterns in the small build

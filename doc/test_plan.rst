@@ -117,7 +117,7 @@ equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
    * - make target
      - test
      - checks
-   * - ``sim-poppy-top``
+   * - ``sim-top``
      - ``test_top_qpsk``
      - After lock, a window of output under short stalls: hard decisions equal
        the transmitted bits of the same polarization after one alignment,
@@ -128,7 +128,7 @@ equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
        The ADC-to-LLR latency of two commits, EB residency excluded, equals
        ``LATENCY``. A final commit to 16QAM must switch the beat format
        exactly at the first beat of the new epoch.
-   * - ``sim-poppy-top_reset``
+   * - ``sim-top_reset``
      - ``test_top_relock_and_reset``
      - Runs without dispersion, with the CD in bypass, so that no coefficient
        load follows the reset. ``CTRL.RELOCK`` in mid-traffic, a read in the
@@ -139,11 +139,11 @@ equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
        the first cycle after reset, configuration back at reset values, lock
        and data equality again. The latency is identical before and after
        each.
-   * - ``sim-poppy-top_rinit``
+   * - ``sim-top_rinit``
      - ``test_top_random_start``
      - Every state element starts from a random value. Outputs known after
        reset, lock, data equality and latency.
-   * - ``sim-poppy-regs``
+   * - ``sim-regs``
      - ``test_regs_*``
      - Reset value of every register and of the coefficient window, RW masks,
        reserved bits, byte strobes, RO writes and unmapped addresses with
@@ -167,7 +167,7 @@ path is tested on its own in the register tests.
 Run time
 --------
 
-In ``make sim-poppy-top`` the simulator of record ran ``svl_top`` at P = 32
+In ``make sim-top`` the simulator of record ran ``svl_top`` at P = 32
 at about 17 cycles per second under traffic, including the testbench's own
 work (2,068 cycles in 121 s on a loaded machine). Verilator
 (``make sim-verilator-top``) ran the same test at about 61 cycles per second
@@ -269,26 +269,26 @@ runs.
    * - make target
      - result
      - test time
-   * - ``sim-poppy-regs``
+   * - ``sim-regs``
      - 5 of 5 pass
      - 52 s
    * - ``sim-verilator-regs``
      - 5 of 5 pass
      - 34 s
-   * - ``sim-poppy-top``
+   * - ``sim-top``
      - pass (about 19,000 symbols per polarization compared, lock 638 cycles
        after the commit, latency 134)
      - 121 s
    * - ``sim-verilator-top``
      - pass
      - 34 s
-   * - ``sim-poppy-top_reset``
+   * - ``sim-top_reset``
      - pass (lock about 650 cycles after each restart, latency 134 throughout)
      - 171 s
    * - ``sim-verilator-top_reset``
      - pass
      - 52 s
-   * - ``sim-poppy-top_rinit``
+   * - ``sim-top_rinit``
      - pass
      - 89 s
    * - ``sim-verilator-top_rinit``

@@ -34,8 +34,8 @@ $(foreach t,$(SVA_TESTS),\
   $(eval $(t)_PARAMS := $($($(t)_BASE)_PARAMS))\
   $(eval $(t)_RANDOM_INIT := $($($(t)_BASE)_RANDOM_INIT))\
   $(eval $(t)_FILELIST := $(if $($($(t)_BASE)_FILELIST),formal/sva_timing.f,formal/sva.f))\
-  $(eval $(call poppy_test,$(t))))
+  $(eval $(call sim_test,$(t))))
 
 .PHONY: formal-sva
-formal-sva: $(SVA_TESTS:%=sim-poppy-%)
+formal-sva: $(SVA_TESTS:%=sim-%)
 formal: formal-sva

@@ -234,8 +234,8 @@ polarization of each class.
    :header-rows: 1
 
    * - input
-     - P = 32 (``make sim-poppy-cd_sqnr``)
-     - P = 96 (``make sim-poppy-cd_sqnr96``)
+     - P = 32 (``make sim-cd_sqnr``)
+     - P = 96 (``make sim-cd_sqnr96``)
    * - random, RMS 128 per component
      - 53.0 dB
      - 52.8 dB

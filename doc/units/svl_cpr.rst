@@ -460,7 +460,7 @@ P = 32 rows at Kp = 2^-4 show the block recursion pole at -1.
 Comparison with the floating-point loops
 ----------------------------------------
 
-``make sim-poppy-cpr_float`` (P = 32) and ``make sim-poppy-cpr_float96``
+``make sim-cpr_float`` (P = 32) and ``make sim-cpr_float96``
 (P = 96) run the unit on quantized QPSK and compare the phase it applies,
 ``angle(x_i) - angle(x_o)``, with the float loops of ``dv/model/dpll_float.py``
 on the angles of the same input. The limits are 0.006 rad RMS and 0.03 rad

@@ -217,7 +217,7 @@ Testbenches
 -----------
 
 Besides the bit-true unit test against the transaction model, the targets
-``sim-poppy-demap_scale`` and ``sim-poppy-demap_scale96`` compare the LLRs
+``sim-demap_scale`` and ``sim-demap_scale96`` compare the LLRs
 with the floating-point value ``4 * 512 * v / sigma^2`` for the true noise
 variance of the stimulus, at about 12.6 dB and 8.2 dB SNR with
 ``noise_shift`` = 5. After 200 blocks of settling every LLR must lie within

@@ -306,12 +306,12 @@ by 30 degrees, with noise of 10 LSB per component and one idle cycle in 67.
      - build
      - steps and phase lengths
      - result
-   * - ``make sim-poppy-eq_cma``
+   * - ``make sim-eq_cma``
      - P = 32, 2000 blocks
      - shift 12 (CMA) and 13 (DD), 150 updates per CMA phase
      - X 0.998 / 0.013, Y 0.013 / 0.998, dispersion 0.0098, SNR 23.0 and
        23.1 dB
-   * - ``make sim-poppy-eq_cma96``
+   * - ``make sim-eq_cma96``
      - P = 96, 1000 blocks
      - shift 14 and 15, 80 updates per CMA phase
      - X 0.997 / 0.012, Y 0.018 / 0.997, dispersion 0.0109, SNR 22.6 dB

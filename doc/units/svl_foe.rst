@@ -241,8 +241,8 @@ first 400 cycles is judged.
 
    * - offset
      - pass mark
-     - ``make sim-poppy-foe_offset`` (P = 32)
-     - ``make sim-poppy-foe_offset96`` (P = 96)
+     - ``make sim-foe_offset`` (P = 32)
+     - ``make sim-foe_offset96`` (P = 96)
    * - +(1/8 - 0.002)/T
      - 0.002/T
      - 0.00081/T

@@ -188,10 +188,10 @@ Assertions
 Results
 -------
 
-``make sim-poppy-farrow`` drives one Farrow section with 4,000 random and
+``make sim-farrow`` drives one Farrow section with 4,000 random and
 smooth tap sets and compares it with floating-point cubic Lagrange
 interpolation at the same 12-bit mu. Every output is within one LSB of the
 rounded and clipped reference (245 are off by one), and mu = 0 returns ``s1``
 exactly. Bit-exactness of the whole unit against the transaction model is
-checked by ``make sim-poppy-timing``.
+checked by ``make sim-timing``.
 

@@ -341,7 +341,7 @@ Testbenches
 -----------
 
 Besides the bit-true unit test against the transaction model, the targets
-``sim-poppy-pilot_sync`` and ``sim-poppy-pilot_sync96`` check the unit
+``sim-pilot_sync`` and ``sim-pilot_sync96`` check the unit
 against the transmitted stream itself. A transmitter built from the pilot
 scheme of ``doc/interface.rst`` feeds both inputs through a quadrant rotation,
 an optional tributary swap, noise and idle cycles. Once both outputs are

@@ -302,7 +302,7 @@ measure the rate as well as 128 do in the small build and leave more of the
 They were chosen with models of this loop on the channel model at 12 dB SNR.
 Stronger gains let the proportional term swing ``d`` onto its zero clamp at
 100 ppm, where the nominal step is only about 1,700. The lock and RMS targets
-are measured by ``make sim-poppy-timing`` and ``make timing-sweep``.
+are measured by ``make sim-timing`` and ``make timing-sweep``.
 
 Status
 ------
@@ -315,7 +315,7 @@ built.
 Results
 -------
 
-``make sim-poppy-timing`` closes the interpolator, EB and loop on the channel
+``make sim-timing`` closes the interpolator, EB and loop on the channel
 model (small build, 12 dB SNR, roll-off 0.2, no dispersion, no jitter, the
 recommended reset values):
 
@@ -343,7 +343,7 @@ recommended reset values):
      - 0.0062 UI
      - 0
 
-``make sim-poppy-timing96`` runs the large build at 500 ppm with the same
+``make sim-timing96`` runs the large build at 500 ppm with the same
 settings. It locks after 15,355 symbols with an RMS timing error of 0.0145 UI
 and no sample lost or repeated.
 

@@ -63,12 +63,12 @@ def run(row, work, limit, seed):
         return "line gone"
     target.write_text(mutated)
     try:
-        proc = subprocess.run(["make", "-C", str(copy), f"sim-poppy-{row['test']}",
+        proc = subprocess.run(["make", "-C", str(copy), f"sim-{row['test']}",
                                "BUILD=build", f"SEED={seed}"],
                               capture_output=True, text=True, timeout=limit)
     except subprocess.TimeoutExpired:
         return "timeout"
-    results = copy / "build" / "poppy" / row["test"] / "results.xml"
+    results = copy / "build" / "sim" / row["test"] / "results.xml"
     if ran_tests(results) == 0:
         return "no build"
     return "survived" if proc.returncode == 0 else "killed"

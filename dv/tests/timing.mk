@@ -19,4 +19,4 @@ timing_sweep_FILELIST := dv/tb/sources.f
 
 .PHONY: timing-sweep
 timing-sweep:
-	$(MAKE) sim-poppy-timing_sweep BUILD=$(BUILD)
+	$(MAKE) sim-timing_sweep BUILD=$(BUILD)

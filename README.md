@@ -53,7 +53,7 @@ which runs `lint` (Verilator and slang on both builds), `elab` (the synthesis
 tool's elaboration check on both builds), `test` (every cocotb test on the
 simulator of record and on Verilator), `formal`, the coverage report and the
 mutants. `.ci/run` installs the Python packages of
-`dv/requirements.txt` first. Single tests run as `make sim-poppy-NAME` or
+`dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
 `tools/README.rst`.
 
@@ -65,15 +65,15 @@ yet (see `doc/known_issues.rst`).
 
 | result | figure | target | make target |
 |---|---|---|---|
-| end-to-end QPSK (CD, 300 ppm, rotation, offset, phase noise, 16 dB) | hard decisions equal to the transmitted bits on about 19,000 symbols per polarization after lock | | `sim-poppy-top` |
-| chain model against the RTL | bit-exact at every unit boundary and on all 1,062 beats | | `sim-poppy-top_bittrue` |
-| ADC-to-LLR latency, EB excluded | 134 cycles, equal to the LATENCY register | at most 200 (large build) | `sim-poppy-top` |
-| CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-poppy-cd_sqnr` |
-| CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-poppy-cd_sqnr96` |
-| timing lock at 100 / 300 / 500 ppm, 12 dB | 5,856 / 9,311 / 12,254 symbols | 20,000 | `sim-poppy-timing` |
-| RMS timing error after lock, 100 / 300 / 500 ppm | 1.06 / 1.47 / 1.08 % UI | 2 % UI | `sim-poppy-timing` |
-| frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-poppy-foe` |
-| DPLL capture at 0.1/T, Kp = 2^-4, Ki = 2^-7, L = 32 | not captured | 0.1/T | `sim-poppy-cpr` |
+| end-to-end QPSK (CD, 300 ppm, rotation, offset, phase noise, 16 dB) | hard decisions equal to the transmitted bits on about 19,000 symbols per polarization after lock | | `sim-top` |
+| chain model against the RTL | bit-exact at every unit boundary and on all 1,062 beats | | `sim-top_bittrue` |
+| ADC-to-LLR latency, EB excluded | 134 cycles, equal to the LATENCY register | at most 200 (large build) | `sim-top` |
+| CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
+| CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-cd_sqnr96` |
+| timing lock at 100 / 300 / 500 ppm, 12 dB | 5,856 / 9,311 / 12,254 symbols | 20,000 | `sim-timing` |
+| RMS timing error after lock, 100 / 300 / 500 ppm | 1.06 / 1.47 / 1.08 % UI | 2 % UI | `sim-timing` |
+| frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-foe` |
+| DPLL capture at 0.1/T, Kp = 2^-4, Ki = 2^-7, L = 32 | not captured | 0.1/T | `sim-cpr` |
 
 Verification beyond the tests, each run by `make ci`:
 
