@@ -129,6 +129,55 @@ rotation by 90, 180 or 270 degrees turns a valid pilot sequence into one that
 fails the recurrence on the bits themselves. The search is specified in
 ``doc/units/svl_pilot.rst``.
 
+Reset and relock
+----------------
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge after the
+release. While in reset, ``pready_o`` and ``m_axis_tvalid_o`` are low, ADC data
+is discarded, every register returns to its reset value (both CD coefficient
+banks to zero) and the output FIFO is emptied. The first APB access after reset
+ends completes normally, with zero wait states. There is one reset domain.
+
+A relock (``CTRL.RELOCK``) restarts every adaptive loop and the pilot search
+without touching the configuration, the coefficient banks, the pipelines or the
+output FIFO, so the latency is the same before and after. Data keeps flowing
+and is wrong until the loops have locked again.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a write to a configuration register while a commit is pending
+     - accepted into the shadow register, takes effect at the next commit
+   * - a commit while a commit is pending
+     - refused with ``pslverr_o``, no effect
+   * - a commit with swap while a swap is in flight
+     - refused with ``pslverr_o`` (a swap is in flight only while its commit is
+       pending)
+   * - a coefficient write while a swap is in flight
+     - refused with ``pslverr_o``
+   * - a commit and a relock in the same write, or a commit while the loops
+       restart
+     - both take effect; they are independent
+   * - an interrupt event and a clearing write to the same status bit in one
+       cycle
+     - the bit stays set
+   * - a snapshot and a relock in the same write
+     - the snapshot captures the status of the cycle before the restart
+
+Interface timing
+----------------
+
+APB4 completes every transfer in its access phase with no wait state. Read data
+is valid in the access phase. The AXI4-Stream port follows the AXI4-Stream
+rules: ``tdata`` and ``tuser`` are stable while ``tvalid`` is high and
+``tready`` is low, and ``tvalid`` never falls without a transfer.
+
 Register map
 ------------
 
