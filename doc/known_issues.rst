@@ -135,6 +135,11 @@ Not built yet
 Verification gaps
 -----------------
 
+- ``make ci`` takes about 17 minutes on 8 cores from a clean clone (lint, elab
+  and test about 12 of them), above the ten-minute aim, mostly Verilator builds
+  of the large units. A two-core machine will take longer.
+- No test makes a commit and a CD bank swap land exactly on an EB idle cycle.
+
 - The top-level tests shorten both CMA phases to 32 updates. The reset value of
   256 is not exercised at the top.
 - The top-level data comparison stays within the FIFO depth of backpressure.
