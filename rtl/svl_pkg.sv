@@ -26,6 +26,29 @@ package svl_pkg;
   localparam int PILOT_MIN = 32;
   localparam int PILOT_MAX = 256;
 
+  // CORDIC ANGLES
+  // atan(2^-i) as a binary angle with 2^20 per turn, rounded to nearest
+  localparam int CORDIC_TABLE_ITER = 16;
+  localparam int CORDIC_TABLE_W = 20;
+  localparam logic [CORDIC_TABLE_W-1:0] CORDIC_ATAN_TABLE[CORDIC_TABLE_ITER] = '{
+      20'd131072,
+      20'd77376,
+      20'd40884,
+      20'd20753,
+      20'd10417,
+      20'd5213,
+      20'd2607,
+      20'd1304,
+      20'd652,
+      20'd326,
+      20'd163,
+      20'd81,
+      20'd41,
+      20'd20,
+      20'd10,
+      20'd5
+  };
+
   // LATENCY BUDGET
   localparam int LAT_FE = 10;
   localparam int LAT_CD = 40;
@@ -94,8 +117,8 @@ package svl_pkg;
   typedef struct packed {
     logic      valid;
     logic      epoch;
-    err_mode_e mode;   // error the equalizer wants for this block
-    logic      usable; // equalizer past its X-only phase
+    err_mode_e mode;    // error the equalizer wants for this block
+    logic      usable;  // equalizer past its X-only phase
   } sym_side_t;
 
   // CONFIGURATION

@@ -60,25 +60,7 @@ package svl_cpr_pkg;
     logic       l2;
   } cpr_tag_t;
 
-  // atan(2**-i) with 2**20 per turn
-  localparam logic [CORDIC_ANG_W-1:0] CORDIC_ATAN[CORDIC_ITER] = '{
-      20'd131072,
-      20'd77376,
-      20'd40884,
-      20'd20753,
-      20'd10417,
-      20'd5213,
-      20'd2607,
-      20'd1304,
-      20'd652,
-      20'd326,
-      20'd163,
-      20'd81,
-      20'd41,
-      20'd20,
-      20'd10,
-      20'd5
-  };
+  localparam logic [CORDIC_ANG_W-1:0] CORDIC_ATAN[CORDIC_ITER] = CORDIC_ATAN_TABLE;
 
   // round(4096 * sin(2*pi*i/1024)), i = 0..256
   localparam int SIN_TABLE[257] = '{

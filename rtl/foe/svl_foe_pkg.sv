@@ -33,25 +33,7 @@ package svl_foe_pkg;
     logic signed [TRIG_W-1:0] sin;
   } trig_t;
 
-  // round(atan(2^-i) * 2^20 / (2*pi))
-  localparam logic [ANGLE_W-1:0] ATAN[CORDIC_ITER] = '{
-      20'd131072,
-      20'd77376,
-      20'd40884,
-      20'd20753,
-      20'd10417,
-      20'd5213,
-      20'd2607,
-      20'd1304,
-      20'd652,
-      20'd326,
-      20'd163,
-      20'd81,
-      20'd41,
-      20'd20,
-      20'd10,
-      20'd5
-  };
+  localparam logic [ANGLE_W-1:0] ATAN[CORDIC_ITER] = CORDIC_ATAN_TABLE;
 
   // round(4096 * cos(2*pi*n/1024)) for the first quadrant, n = 0..256
   function automatic logic [12:0] cos_entry(logic [8:0] n);

@@ -15,25 +15,7 @@ module svl_timing_cordic #(
 
   localparam int XY_W = IN_W + 3;  // CORDIC gain and the pre-rotation
 
-  // atan(2^-i) in units of 2*pi / 2^20
-  localparam logic [ITER-1:0][ANG_W-1:0] ATAN = {
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
-  };
+  localparam logic [ANG_W-1:0] ATAN[ITER] = svl_pkg::CORDIC_ATAN_TABLE;
 
   logic signed [STAGES-1:0][ XY_W-1:0] x_d;
   logic signed [STAGES-1:0][ XY_W-1:0] y_d;
