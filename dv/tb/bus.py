@@ -138,6 +138,33 @@ async def start_clock_reset(dut, cycles=4, clock="clk_i", reset="rst_ni"):
     getattr(dut, reset).value = 1
 
 
+async def reset_before_clock(dut, cycles=4):
+    """Hold reset from time zero, start the clock 1 ns later and release reset after `cycles`.
+
+    No assertion can then sample the random start state with reset released.
+    """
+    import cocotb
+    from cocotb.clock import Clock
+    from cocotb.triggers import FallingEdge, Timer
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 3125, period_high=1563, unit="ps").start())
+    for _ in range(cycles):
+        await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await FallingEdge(dut.clk_i)
+
+
+def pkg_int(name, path=None):
+    """Value of an integer localparam of svl_pkg with a literal value."""
+    import os
+    import re
+    if path is None:
+        path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "svl_pkg.sv")
+    with open(path) as source:
+        return int(re.search(rf"localparam\s+int\s+{name}\s*=\s*(\d+);", source.read())[1])
+
+
 async def run_cycles(dut, stimulus, outputs, clock="clk_i"):
     """Apply one dict of port values per cycle and read `outputs` once per cycle.
 

@@ -1,21 +1,12 @@
-import os
-import re
-
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
-from tb.bus import pack_cplx, pack_struct, pkg_structs, read_int, unpack_cplx, unpack_struct
+from tb.bus import (pack_cplx, pack_struct, pkg_int, pkg_structs, read_int, reset_before_clock,
+                    unpack_cplx, unpack_struct)
 
 SMP_W = 10
 SYM_W = 12
-
-
-def pkg_int(name):
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "svl_pkg.sv")
-    with open(path) as source:
-        return int(re.search(rf"localparam\s+int\s+{name}\s*=\s*(\d+);", source.read())[1])
 
 
 LAT_EQ = pkg_int("LAT_EQ")
@@ -32,18 +23,6 @@ MIN_CORR = 0.95
 MAX_CROSS = 0.2
 MAX_DISPERSION = 0.05
 MIN_SNR_DB = 18.0
-
-
-async def reset(dut):
-    # Reset goes low before the first clock edge, so that no assertion samples the
-    # random start state with reset released.
-    dut.rst_ni.value = 0
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk_i, 3125, period_high=1563, unit="ps").start())
-    for _ in range(4):
-        await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    await FallingEdge(dut.clk_i)
 
 
 def build_p(dut):
@@ -105,7 +84,7 @@ async def test_cma_then_dd(dut):
     dut.restart_i.value = 0
     dut.side_i.value = 0
     dut.err_side_i.value = 0
-    await reset(dut)
+    await reset_before_clock(dut)
 
     # One EB idle every 67 cycles; the error goes back D_RET cycles after the output.
     pending = {}

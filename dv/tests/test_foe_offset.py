@@ -1,12 +1,11 @@
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
-from tb.bus import pack_cplx, pack_struct, pkg_structs, read_int
+from tb.bus import pack_cplx, pack_struct, pkg_int, pkg_structs, read_int, reset_before_clock
 
 SYM_W = 12
-LAT_FOE = 8
+LAT_FOE = pkg_int("LAT_FOE")
 PHASE_ONE = 1 << 16
 SYM_ONE = 512
 SNR_DB = 12.0
@@ -15,18 +14,6 @@ TOLERANCE = 0.002  # allowed estimate error in cycles per symbol, the margin to 
 JITTER = 0.0003  # sinusoidal frequency jitter, cycles per symbol
 JITTER_PERIOD = 12800  # symbols
 SETTLE = 400  # cycles before the estimate is judged
-
-
-async def reset(dut):
-    # Reset goes low before the first clock edge, so that no assertion samples the
-    # random start state with reset released.
-    dut.rst_ni.value = 0
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk_i, 3125, period_high=1563, unit="ps").start())
-    for _ in range(4):
-        await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    await FallingEdge(dut.clk_i)
 
 
 def build_p(dut):
@@ -46,7 +33,7 @@ async def run_offset(dut, offset, seed):
     dut.cfg_i.value = pack_struct(layout, en=1, win_log2=4, avg_shift=4, dw_manual=0)
     dut.restart_i.value = 0
     dut.side_i.value = 0
-    await reset(dut)
+    await reset_before_clock(dut)
 
     count = cycles * p
     n = np.arange(count)
