@@ -15,15 +15,7 @@ module fakeregfile_64x64 (
       .DEPTH(64),
       .WIDTH(64)
   ) u_model (
-      .rclk     (rclk),
-      .wclk     (wclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in)
+      .*
   );
 
 endmodule
