@@ -21,27 +21,34 @@ module svl_demap_fifo #(
   logic [COUNT_W-1:0] count_q;
   logic [     AW-1:0] wr_ptr_q;
   logic [     AW-1:0] rd_ptr_q;
+  logic [     AW-1:0] wr_ptr_d;
+  logic [     AW-1:0] rd_ptr_d;
   logic               out_valid_q;
   logic               write;
   logic               read;
 
   // The RAM read register is the port register, so a read is issued only when the port
   // is empty or hands over in this cycle.
-  assign write  = wr_valid_i && count_q != COUNT_W'(DEPTH);
-  assign read   = count_q != '0 && (!out_valid_q || m_ready_i);
+  assign write = wr_valid_i && count_q != COUNT_W'(DEPTH);
+  assign read = count_q != '0 && (!out_valid_q || m_ready_i);
   assign drop_o = wr_valid_i && !write;
+
+  // The RAM takes its addresses a cycle ahead.
+  assign wr_ptr_d = wr_ptr_q + AW'(write);
+  assign rd_ptr_d = rd_ptr_q + AW'(read);
 
   svl_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (write),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(wr_data_i),
-      .re_i   (read),
-      .raddr_i(rd_ptr_q),
-      .rdata_o(m_data_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (write),
+      .next_waddr_i(wr_ptr_d),
+      .wdata_i     (wr_data_i),
+      .re_i        (read),
+      .next_raddr_i(rd_ptr_d),
+      .rdata_o     (m_data_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,12 +58,10 @@ module svl_demap_fifo #(
       rd_ptr_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      count_q <= count_q + COUNT_W'(write) - COUNT_W'(read);
-      if (write) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
+      count_q  <= count_q + COUNT_W'(write) - COUNT_W'(read);
+      wr_ptr_q <= wr_ptr_d;
+      rd_ptr_q <= rd_ptr_d;
       if (read) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
         out_valid_q <= 1'b1;
       end else if (m_ready_i) begin
         out_valid_q <= 1'b0;

@@ -208,6 +208,7 @@ module svl_eq
 
   // GRADIENT DELAY LINE
   logic  [DL_AW-1:0] wr_addr_q;
+  logic  [DL_AW-1:0] wr_addr_d;
   smp8_t [  WIN-1:0] dl_x_in;
   smp8_t [  WIN-1:0] dl_y_in;
   smp8_t [  WIN-1:0] dl_x;
@@ -217,9 +218,14 @@ module svl_eq
     if (!rst_ni) begin
       wr_addr_q <= '0;
     end else begin
-      wr_addr_q <= wr_addr_q + 1'b1;
+      wr_addr_q <= wr_addr_d;
     end
   end
+
+  // The RAM takes its addresses a cycle ahead. Its read address is 0 rather than
+  // DL_READ_AHEAD in the first cycle after reset, which only moves a read of a word that
+  // no live tag will claim.
+  assign wr_addr_d = wr_addr_q + 1'b1;
 
   always_comb begin
     for (int n = 0; n < WIN; n++) begin
@@ -232,13 +238,14 @@ module svl_eq
       .DEPTH(DL_DEPTH),
       .WIDTH(DL_W)
   ) u_delay_line (
-      .clk_i  (clk_i),
-      .we_i   (1'b1),
-      .waddr_i(wr_addr_q),
-      .wdata_i({dl_y_in, dl_x_in}),
-      .re_i   (1'b1),
-      .raddr_i(wr_addr_q + DL_AW'(DL_READ_AHEAD)),
-      .rdata_o({dl_y, dl_x})
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (1'b1),
+      .next_waddr_i(wr_addr_d),
+      .wdata_i     ({dl_y_in, dl_x_in}),
+      .re_i        (1'b1),
+      .next_raddr_i(wr_addr_d + DL_AW'(DL_READ_AHEAD)),
+      .rdata_o     ({dl_y, dl_x})
   );
 
   // BLOCK TAGS
