@@ -406,15 +406,18 @@ Register k of the filter pipeline holds block t in cycle t + k:
    * - R2
      - pre-added samples and tap sums, taps of the block
    * - R3
+     - shared partial products ``xr * (hr + hi)``, taps and pre-added samples
+       of the block
+   * - R4
      - rounded complex products
-   * - R4, R5
+   * - R5, R6
      - adder tree, two levels per stage
-   * - R6
+   * - R7
      - rounding and saturation to 12 bits
-   * - R7 to R10
+   * - R8 to R10
      - delay to the output port
 
-The block statistics (dispersion and correlation) are formed from R6 and join
+The block statistics (dispersion and correlation) are formed from R7 and join
 the block's tag before its error returns.
 
 The gradient pipeline holds the error block of cycle E in: E + 1 error and

@@ -37,7 +37,7 @@ module svl_eq
   localparam int DL_AW = $clog2(DL_DEPTH);
   // The word of a block is written one cycle after it arrives and read DL_DELAY - 1 cycles later.
   localparam int DL_READ_AHEAD = DL_DEPTH - (DL_DELAY - 1);
-  localparam int FIR_LAT = 6;  // input port to filter output register
+  localparam int FIR_LAT = 7;  // input port to filter output register
   localparam int OUT_PIPE = LAT_EQ - FIR_LAT;
   localparam int SIDE_PIPE = LAT_EQ - 2;
   localparam int CTL_PIPE = 5;  // delay-line read-out to accumulation

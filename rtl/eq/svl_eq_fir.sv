@@ -22,7 +22,9 @@ module svl_eq_fir
 
   // Three multiplies per complex product: k1 = xr*(hr+hi) is shared by both parts,
   // re = k1 - hi*(xr+xi) and im = k1 + hr*(xi-xr), which equal the four-multiply
-  // results exactly.
+  // results exactly. k1 is registered on its own, so each stage holds one multiply.
+  localparam int K1_W = TAP_W + SMP_W + 1;
+
   typedef struct packed {
     logic signed [SMP_W:0] sum;   // xr + xi
     logic signed [SMP_W:0] diff;  // xi - xr
@@ -35,12 +37,9 @@ module svl_eq_fir
     return r;
   endfunction
 
-  function automatic logic [2*PROD_W-1:0] mul(tap_t h, logic signed [TAP_W:0] h_sum,
-                                              logic signed [SMP_W-1:0] x_re, pre_t x_pre);
-    logic signed [TAP_W+SMP_W+1:0] k1;
-    logic signed [TAP_W+SMP_W+1:0] re;
-    logic signed [TAP_W+SMP_W+1:0] im;
-    k1 = x_re * h_sum;
+  function automatic logic [2*PROD_W-1:0] mul(tap_t h, logic signed [K1_W-1:0] k1, pre_t x_pre);
+    logic signed [K1_W:0] re;
+    logic signed [K1_W:0] im;
     re = k1 - $signed(h.im) * x_pre.sum + (1 <<< (PROD_SHIFT - 1));
     im = k1 + $signed(h.re) * x_pre.diff + (1 <<< (PROD_SHIFT - 1));
     return {PROD_W'(re >>> PROD_SHIFT), PROD_W'(im >>> PROD_SHIFT)};
@@ -61,15 +60,16 @@ module svl_eq_fir
 
   // PRE-ADDERS
   // The pre-added window and the tap sums get a register of their own, so the products
-  // start from flops with a small fan-out.
+  // start from flops with a small fan-out. Both filters of the butterfly register the same
+  // window, and the attribute keeps their copies apart.
   logic signed [EQ_TAPS-1:0][TAP_W:0] sum_a_q;
   logic signed [EQ_TAPS-1:0][TAP_W:0] sum_b_q;
   tap_t [EQ_TAPS-1:0] tap_a_q;
   tap_t [EQ_TAPS-1:0] tap_b_q;
-  pre_t [WIN-1:0] pre_a_q;
-  pre_t [WIN-1:0] pre_b_q;
-  logic signed [WIN-1:0][SMP_W-1:0] re_a_q;
-  logic signed [WIN-1:0][SMP_W-1:0] re_b_q;
+  (* keep *) pre_t [WIN-1:0] pre_a_q;
+  (* keep *) pre_t [WIN-1:0] pre_b_q;
+  (* keep *) logic signed [WIN-1:0][SMP_W-1:0] re_a_q;
+  (* keep *) logic signed [WIN-1:0][SMP_W-1:0] re_b_q;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < EQ_TAPS; t++) begin
@@ -86,19 +86,38 @@ module svl_eq_fir
     end
   end
 
-  // PRODUCTS
+  // SHARED PARTIAL PRODUCTS
   // Output j takes sample 2j+1-t for tap t, which is window element 2j+HIST+1-t.
+  // Taps and pre-added samples follow k1 by one register, so a block meets one tap set.
+  logic signed [P-1:0][TERMS-1:0][K1_W-1:0] k1_q;
+  tap_t [EQ_TAPS-1:0] tap_a2_q;
+  tap_t [EQ_TAPS-1:0] tap_b2_q;
+  (* keep *) pre_t [WIN-1:0] pre_a2_q;
+  (* keep *) pre_t [WIN-1:0] pre_b2_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < P; j++) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        k1_q[j][t] <= K1_W'($signed(re_a_q[2*j+HIST+1-t]) * $signed(sum_a_q[t]));
+        k1_q[j][EQ_TAPS+t] <= K1_W'($signed(re_b_q[2*j+HIST+1-t]) * $signed(sum_b_q[t]));
+      end
+    end
+    tap_a2_q <= tap_a_q;
+    tap_b2_q <= tap_b_q;
+    pre_a2_q <= pre_a_q;
+    pre_b2_q <= pre_b_q;
+  end
+
+  // PRODUCTS
   logic [P-1:0][TERMS-1:0][PROD_W-1:0] prod_re_q;
   logic [P-1:0][TERMS-1:0][PROD_W-1:0] prod_im_q;
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < P; j++) begin
       for (int t = 0; t < EQ_TAPS; t++) begin
-        {prod_re_q[j][t], prod_im_q[j][t]} <= mul(
-            tap_a_q[t], sum_a_q[t], re_a_q[2*j+HIST+1-t], pre_a_q[2*j+HIST+1-t]
-        );
+        {prod_re_q[j][t], prod_im_q[j][t]} <= mul(tap_a2_q[t], k1_q[j][t], pre_a2_q[2*j+HIST+1-t]);
         {prod_re_q[j][EQ_TAPS+t], prod_im_q[j][EQ_TAPS+t]} <= mul(
-            tap_b_q[t], sum_b_q[t], re_b_q[2*j+HIST+1-t], pre_b_q[2*j+HIST+1-t]
+            tap_b2_q[t], k1_q[j][EQ_TAPS+t], pre_b2_q[2*j+HIST+1-t]
         );
       end
     end
