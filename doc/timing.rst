@@ -68,6 +68,15 @@ edge returns the old word, as in the register build. The simulation models in
 ``rtl/common/macros/`` are the project's own. Synthesis reads the macros'
 Liberty files and binds the wrapper's instances to those cells.
 
+The wrapper takes its write and read addresses one cycle ahead
+(``next_waddr_i``, ``next_raddr_i``) and registers them, so the address pins
+of the macros are driven straight from registers. There is one copy of each
+address register per group of four columns, kept apart in synthesis by an
+attribute, so a copy drives at most four macros. The copies are reset to 0.
+Enables and write data are taken in the cycle of the access, and read data
+leave one cycle after it, as before. Both users pass the next value of their
+address counters.
+
 .. list-table::
    :header-rows: 1
 
@@ -107,6 +116,32 @@ Registering the set alone gave -454 ps, with one register driving the four
 full-width multipliers of both polarizations through nets of 45 to 55 loads.
 The half-width products with one copy gave -156 ps, and with one copy per
 polarization -165 ps. The result of the final form is in the table below.
+
+Equalizer delay line and filter product
+---------------------------------------
+
+Three changes close ``svl_eq`` at P = 32 without a change of ``LAT_EQ``.
+
+- The write and read address registers of the delay line drove the address
+  pins of all 39 macros (-2289 ps). The RAM wrapper now takes its addresses a
+  cycle ahead and holds one copy per four columns (see Memories), so a copy
+  drives four macros.
+- The complex product of the filter summed two products and rounded them in
+  one cycle. The shared partial product ``xr * (hr + hi)`` now has a register
+  stage of its own, and the taps and pre-added samples follow it by one
+  register, so a block still meets one tap set. The filter takes one cycle
+  more and the output delay one less, so the output latency and the tap-update
+  loop are unchanged.
+- The two filters of a butterfly output register the same input window.
+  Their copies are kept apart in synthesis by an attribute, so each copy
+  drives the multipliers of one filter only.
+
+The address copies alone gave -132 ps (``make synth-unit UNIT=svl_eq P=32``),
+on the filter product from a window register that fed the multipliers of both
+filters. The filter stage and the separate window copies add 63,813 registers
+at P = 32. The result of the final form is in the table below. Its worst path
+is the tap update of the adaptation, which was not among the 20 worst ends
+before.
 
 Reading the slack
 -----------------
@@ -189,7 +224,8 @@ Units at P = 32
 
 Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
-same source (``3be2be2``). A run writes its own netlist, so the figures hold
+same source (``3be2be2``), except ``svl_eq``, which was run again after the
+changes above (``8a68995``). A run writes its own netlist, so the figures hold
 for that run only.
 
 .. list-table::
@@ -232,10 +268,10 @@ for that run only.
      - ``u_est.prod_rr_q[1]`` to ``u_est.acc_re_q[39]``
      - ``make synth-unit UNIT=svl_tloop P=32``
    * - ``svl_eq``
-     - 2,463,777 (184,523), 39 macros
-     - -2289 ps
-     - +17 ps
-     - ``wr_addr_q[0]`` to ``wr_addr_q[1]``
+     - 2,542,838 (248,456), 39 macros
+     - +81 ps
+     - +6 ps
+     - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1050]``
      - ``make synth-unit UNIT=svl_eq P=32``
    * - ``svl_foe``
      - 314,937 (24,532)
@@ -280,17 +316,12 @@ for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,435,625 cells, 1,091,409 of them
+The units and the glue add up to 7,514,686 cells, 1,155,342 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
-Three units miss the clock by the report slack.
+Two units miss the clock by the report slack.
 
-- ``svl_eq``: the address registers of the delay line drive the address pins
-  of all 39 macros (a fan-out of 44 and 217 fF on one register) before any
-  buffering (-2289 ps). It is the price of the macro mapping, and the estimate,
-  which buffers such nets, meets the clock. A registered copy of the addresses
-  per group of columns, formed a cycle ahead, would remove it.
 - ``svl_cpr``: the block-start phase of the DPLL fans out to the rotation
   products of every lane (63 and 70 loads) ahead of the multiply (-159 ps).
 - ``svl_foe``: the update of the smoothed estimate, a subtract, a variable
@@ -345,8 +376,8 @@ Not run
 The following were not run, so no figure here stands for them.
 
 - ``make synth`` for the whole design, at either build. The units alone take
-  7.4 million cells at P = 32, ``svl_eq`` and ``svl_cd`` each took 14 to 17
-  minutes and about 7 to 9 GB, and the machine's 24 GB are shared, so the
+  7.5 million cells at P = 32, ``svl_eq`` and ``svl_cd`` each took 13 to 17
+  minutes and about 7 to 9.5 GB, and the machine's 24 GB are shared, so the
   whole design fits neither the memory nor the time at hand. The units and
   the glue above stand for it.
 - Units at P = 96, except ``svl_cpr``, ``svl_cpr_loop``, ``svl_pilot`` and
