@@ -224,8 +224,10 @@ Units at P = 32
 
 Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
-same source (``3be2be2``), except ``svl_eq``, which was run again after the
-changes above (``8a68995``). A run writes its own netlist, so the figures hold
+same source (``3be2be2``), except ``svl_eq`` and ``svl_demap``, which were run
+again after the RAM wrapper and filter changes above (``8a68995``). The FIFO of
+``svl_demap`` keeps its port timing, and no path of it is among the unit's 20
+worst ends. A run writes its own netlist, so the figures hold
 for that run only.
 
 .. list-table::
@@ -292,10 +294,10 @@ for that run only.
      - ``g_pol[1].u_search.pair_run_q[202]`` to ``g_pol[1].u_search.found_o``
      - ``make synth-unit UNIT=svl_pilot P=32``
    * - ``svl_demap``
-     - 183,415 (18,657), 35 macros
-     - +81 ps
-     - +11 ps
-     - ``g_noise[0].u_noise.noise_q[1]`` to ``g_noise[0].u_noise.noise_q[30]``
+     - 183,320 (18,747), 35 macros
+     - +130 ps
+     - +44 ps
+     - ``g_noise[0].u_noise.signal_q[0]`` to ``g_noise[0].u_noise.signal_q[26]``
      - ``make synth-unit UNIT=svl_demap P=32``
    * - ``svl_regs``
      - 3,711 (962)
@@ -316,7 +318,7 @@ for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,514,686 cells, 1,155,342 of them
+The units and the glue add up to 7,514,591 cells, 1,155,432 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
