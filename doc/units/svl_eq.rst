@@ -276,8 +276,8 @@ cycle ``E - PAIR``, where ``PAIR = D_RET + LAT_EQ`` comes from ``svl_pkg``
 (56 with ``D_RET`` = 46). The delay line is 64 words deep, so ``PAIR`` must not
 exceed 64 and ``D_RET`` must not exceed 54. A parameter check stops the
 simulation at its start on a larger value. The line is written every cycle, the word of the block on the input port
-in cycle t is written at the end of cycle t + 1, and it is read with its
-address presented in cycle t + PAIR. Error and input therefore pair up
+in cycle t is written at the end of cycle t + 1 and read at the end of cycle
+t + PAIR. Error and input therefore pair up
 whatever idle cycles lie between.
 
 For an error block with phase ``c``, ``err_x_i[i]`` is the error ``e`` of
