@@ -276,8 +276,8 @@ cycle ``E - PAIR``, where ``PAIR = D_RET + LAT_EQ`` comes from ``svl_pkg``
 (56 with ``D_RET`` = 46). The delay line is 64 words deep, so ``PAIR`` must not
 exceed 64 and ``D_RET`` must not exceed 54. A parameter check stops the
 simulation at its start on a larger value. The line is written every cycle, the word of the block on the input port
-in cycle t is written at the end of cycle t + 1, and it is read with its
-address presented in cycle t + PAIR. Error and input therefore pair up
+in cycle t is written at the end of cycle t + 1 and read at the end of cycle
+t + PAIR. Error and input therefore pair up
 whatever idle cycles lie between.
 
 For an error block with phase ``c``, ``err_x_i[i]`` is the error ``e`` of
@@ -406,15 +406,18 @@ Register k of the filter pipeline holds block t in cycle t + k:
    * - R2
      - pre-added samples and tap sums, taps of the block
    * - R3
+     - shared partial products ``xr * (hr + hi)``, taps and pre-added samples
+       of the block
+   * - R4
      - rounded complex products
-   * - R4, R5
+   * - R5, R6
      - adder tree, two levels per stage
-   * - R6
+   * - R7
      - rounding and saturation to 12 bits
-   * - R7 to R10
+   * - R8 to R10
      - delay to the output port
 
-The block statistics (dispersion and correlation) are formed from R6 and join
+The block statistics (dispersion and correlation) are formed from R7 and join
 the block's tag before its error returns.
 
 The gradient pipeline holds the error block of cycle E in: E + 1 error and
