@@ -15,6 +15,14 @@ FOE_CTRL = {MOD_QPSK: regs.fields(en=(1, 0), win=(4, 8), avg=(3, 16)),
             MOD_16QAM: regs.fields(en=(1, 0), win=(6, 8), avg=(5, 16))}  # 16QAM needs the smoother estimate
 QAM16_FOE = FOE_CTRL[MOD_16QAM]
 
+# An update sums the errors of P symbols, so at P = 96 the 16QAM steps are one shift finer than the reset values.
+EQ_RESET = regs.fields(dd_en=(1, 1), mu_cma=(12, 8), mu_dd=(12, 16), mu_rde=(13, 24))
+EQ_LARGE_16QAM = regs.fields(dd_en=(1, 1), mu_cma=(13, 8), mu_dd=(13, 16), mu_rde=(14, 24))
+
+
+def eq_ctrl(p, mod):
+    return EQ_LARGE_16QAM if p == 96 and mod == MOD_16QAM else EQ_RESET
+
 
 @dataclass
 class QamSettings:
@@ -44,6 +52,18 @@ def channel_config(p, s):
                                  freq_offset=s.freq_offset, linewidth_t=s.linewidth_t, snr_db=s.snr_db)
 
 
+async def configure(env, s):
+    """Format and start-up settings, then the CD set, the commit and the relock; returns the commit cycle."""
+    mod = MOD_QPSK if s.mod == "qpsk" else MOD_16QAM
+    await env.write(regs.MODE, mod)
+    await env.write(regs.EQ_CTRL, eq_ctrl(env.p, mod))
+    await env.write(regs.EQ_RDE_LEN, s.rde)
+    if s.mod != "qpsk":
+        await env.write(regs.EQ_CONV, 0)  # fixed-length X-only phase
+        await env.write(regs.FOE_CTRL, QAM16_FOE)
+    return await program(env, s)
+
+
 async def bring_up(dut, s, log):
     """Reset, program the format and the CD set, commit, relock and wait for timing, pilot and DD lock."""
     p = top_p(dut)
@@ -52,12 +72,7 @@ async def bring_up(dut, s, log):
     epochs = EpochProbe(env)
     await env.start()
     env.load(chan_out)
-    await env.write(regs.MODE, MOD_QPSK if s.mod == "qpsk" else MOD_16QAM)
-    await env.write(regs.EQ_RDE_LEN, s.rde)
-    if s.mod != "qpsk":
-        await env.write(regs.EQ_CONV, 0)  # fixed-length X-only phase
-        await env.write(regs.FOE_CTRL, QAM16_FOE)
-    commit_cycle = await program(env, s)
+    commit_cycle = await configure(env, s)
     while env.cycle < commit_cycle + s.lock_limit:
         await env.clocks(s.poll)
         snap = await env.snapshot()
@@ -135,10 +150,11 @@ async def test_top_16qam(dut):
     await run_16qam(dut)
 
 
-async def run_16qam(dut):
+async def run_16qam(dut, s=None):
     log = dut._log
     p = top_p(dut)
-    s = QamSettings() if p == 32 else QamSettings(blocks=9000, check_cycles=200)
+    if s is None:
+        s = QamSettings() if p == 32 else QamSettings(blocks=9000, check_cycles=200)
     env, chan_out, _ = await bring_up(dut, s, log)
     start = len(env.collect())
     await env.clocks(s.check_cycles)
@@ -162,7 +178,7 @@ async def test_top_mode_switch(dut):
 async def run_mode_switch(dut):
     log = dut._log
     p = top_p(dut)
-    first, second = 60000, 90000  # stream indices of the far end's changes
+    first, second = 60000 * p // 32, 90000 * p // 32  # stream indices of the far end's changes, after lock
     s = QamSettings(mod="qpsk", mod_switch=((first, "16qam"), (second, "qpsk")), blocks=3800, seed=6, cma_x=32,
                     cma_xy=32)
     env, chan_out, epochs = await bring_up(dut, s, log)
@@ -173,6 +189,7 @@ async def run_mode_switch(dut):
         # ADC block whose first sample lies at the change, then the commit on that block
         target = int(np.searchsorted(chan_out.tau[::2 * p], change))
         assert env.block_index < target, "the stream passed the format change before the commit"
+        await env.write(regs.EQ_CTRL, eq_ctrl(p, mod))
         while env.block_index < target - 2:
             await env.clocks(1)
         await env.write(regs.MODE, mod)
