@@ -6,3 +6,7 @@ LONG_TESTS += top_qam96
 top_qam96_TOP := svl_top
 top_qam96_MODULE := test_top_qam96
 top_qam96_PARAMS := P=96
+LONG_TESTS += top_qam_bittrue96
+top_qam_bittrue96_TOP := svl_top
+top_qam_bittrue96_MODULE := test_top_qam_bittrue
+top_qam_bittrue96_PARAMS := P=96
