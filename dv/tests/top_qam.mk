@@ -10,3 +10,7 @@ LONG_TESTS += top_qam_bittrue96
 top_qam_bittrue96_TOP := svl_top
 top_qam_bittrue96_MODULE := test_top_qam_bittrue
 top_qam_bittrue96_PARAMS := P=96
+TESTS += top_qam96_short
+top_qam96_short_TOP := svl_top
+top_qam96_short_MODULE := test_top_qam96_short
+top_qam96_short_PARAMS := P=96
