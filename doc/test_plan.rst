@@ -191,8 +191,22 @@ equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
        penalty (0.5 dB QPSK, 1.0 dB 16QAM) must not exceed the twin's BER,
        near the twin's BER 1e-3.
    * - ``sim-top_qam96`` (long)
-     - ``test_top_16qam`` and ``test_top_mode_switch``
-     - As above at P = 96 with a 200-cycle comparison window.
+     - ``test_top_16qam_large`` and ``test_top_mode_switch_large``
+     - As above at P = 96 with a 200-cycle comparison window. The 16QAM
+       epochs run the equalizer one step shift finer than the reset values
+       (``MU_CMA_SHIFT`` 13, ``MU_DD_SHIFT`` 13, ``MU_RDE_SHIFT`` 14), because
+       an update sums the errors of P symbols. The format changes lie at
+       stream indices 180,000 and 270,000, three times those of P = 32, so
+       that they follow lock.
+   * - ``sim-top_qam96_short``
+     - ``test_top_16qam_short``
+     - The 16QAM scenario of ``sim-top_qam96`` on a stream of 3,600 clocks,
+       with lock required within 2,400 cycles of the commit.
+   * - ``sim-top_qam_bittrue96`` (long)
+     - ``test_qam_start_bittrue``
+     - The 16QAM scenario at P = 96 from the commit through both CMA phases,
+       RDE and into DD-LMS with pilot lock (1,900 cycles after the relock),
+       against the chain model at every unit boundary and on every beat.
    * - ``sim-top_startup``
      - ``test_top_45_degrees``
      - Exactly 45 degree equal-power mixing with a differential phase, no
@@ -368,10 +382,17 @@ time as the simulator reports it, on a loaded machine):
      - 3 of 3 pass (1,875 beats bit-exact; twin 1.1e-3 at 11.0 dB against
        6.9e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.9e-4 at 20.0 dB)
      - 416 s
-   * - ``sim-top_qam96`` (``test_top_16qam`` only)
-     - fails: timing locked and the equalizer in DD-LMS from about cycle
-       2,900, but no pilot lock within 8,000 cycles of the commit
-     - 549 s
+   * - ``sim-top_qam96``
+     - 2 of 2 pass (19,200 16QAM symbols per polarization equal, lock 1,776
+       cycles after the commit; both mode changes at latency 130)
+     - 175 s, 189 s
+   * - ``sim-top_qam96_short``
+     - 1 of 1 pass (19,008 symbols per polarization equal)
+     - 306 s
+   * - ``sim-top_qam_bittrue96``
+     - 1 of 1 pass (2,567 cycles recorded, 2,435 beats bit-exact, DD-LMS and
+       pilot lock reached)
+     - 643 s
    * - ``sim-cpr``, ``sim-cpr96``
      - 7 of 8 and 8 of 8 pass (``test_capture`` at P = 32 is a known failure)
      - 23 s, 13 s
@@ -394,6 +415,15 @@ Findings of these runs:
 - The 16QAM start-up is not reliable at this setting: with seed 5 (4,000
   clocks at 30 dB, no acquisition phase) the bit-true chain never reaches a
   usable equalizer (decision SNR 11.8 dB). The sweep's seeds 1 and 2 start.
+- At P = 96 an update sums the errors of three times as many symbols as at
+  P = 32, so at the reset steps it moves the taps three times as far. 16QAM
+  then never converges, in the chain model as in the RTL. In the model the
+  equalizer output falls from an RMS of about 725 to 430 and its ring SNR
+  stays near 10 dB. One shift finer, the chain model of the ``sim-top_qam96`` scenario
+  locks the pilots within 800 cycles of the commit on each of the seeds 1
+  to 8. On five of them the lock drops again after it is first found. With
+  seed 5 it drops during joint CMA and returns in RDE, in the model and in
+  ``sim-top_qam_bittrue96`` alike.
 
 ``make float-chain`` measures the decision SNR of both chains on the same
 streams, the error bound of the bit-true chain against the twin:
