@@ -10,3 +10,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/svl_regs.sv" -match "*pprot_i*"
 // The delay line without reset keeps the reset port so both variants share one
 // port list.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*rst_ni*"
+
+// Adder trees that carry no valid or tag leave that pipeline's outputs open,
+// and synthesis removes it.
+lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_valid_o'*"
+lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_tag_o'*"

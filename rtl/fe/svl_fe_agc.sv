@@ -114,8 +114,6 @@ module svl_fe_agc #(
   end
 
   // BLOCK SUM
-  logic [      2:0] sum_valid_q;
-  tag_t [      2:0] sum_tag_q;
   logic             sum_valid;
   tag_t             sum_tag;
   logic [SUM_W-1:0] sum;
@@ -126,26 +124,20 @@ module svl_fe_agc #(
       .OUT_W (SUM_W),
       .STAGES(3),
       .RADIX (8),
-      .SIGNED(1'b0)
+      .SIGNED(1'b0),
+      .TAG_W ($bits(tag_t))
   ) u_sum (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .d_i  (power_q),
-      .sum_o(sum)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (restart_i),
+      .en_i       (1'b1),
+      .valid_i    (power_valid_q),
+      .tag_i      (power_tag_q),
+      .d_i        (power_q),
+      .sum_o      (sum),
+      .sum_valid_o(sum_valid),
+      .sum_tag_o  (sum_tag)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= '0;
-      sum_tag_q   <= '0;
-    end else begin
-      sum_valid_q <= restart_i ? 3'b000 : {sum_valid_q[1:0], power_valid_q};
-      sum_tag_q   <= {sum_tag_q[1:0], power_tag_q};
-    end
-  end
-
-  assign sum_valid = sum_valid_q[2];
-  assign sum_tag   = sum_tag_q[2];
 
   // ERROR
   // The rounding constant of the loop step is added here, so that the update

@@ -58,15 +58,13 @@ module svl_fe_dc #(
   end
 
   // BLOCK SUM
-  logic [      2:0]            sum_valid_q;
-  logic [      2:0][TAG_W-1:0] sum_tag_q;
-  logic                        sum_valid;
-  logic [TAG_W-1:0]            sum_tag;
+  logic                      sum_valid;
+  logic [TAG_W-1:0]          sum_tag;
 
   // The rounding constant of the loop step rides in the tree as one more input,
   // so that the update stage holds only the shift, one add and the clamp.
-  logic [ STAT_N:0][  SUM_W:0] tree_in;
-  logic [  SUM_W:0]            sum_rounded;
+  logic [ STAT_N:0][SUM_W:0] tree_in;
+  logic [  SUM_W:0]          sum_rounded;
 
   always_comb begin
     for (int i = 0; i < STAT_N; i++) begin
@@ -80,26 +78,20 @@ module svl_fe_dc #(
       .IN_W  (SUM_W + 1),
       .OUT_W (SUM_W + 1),
       .STAGES(3),
-      .RADIX (8)
+      .RADIX (8),
+      .TAG_W (TAG_W)
   ) u_sum (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .d_i  (tree_in),
-      .sum_o(sum_rounded)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (restart_i),
+      .en_i       (1'b1),
+      .valid_i    (stat_valid_q),
+      .tag_i      (tag_q),
+      .d_i        (tree_in),
+      .sum_o      (sum_rounded),
+      .sum_valid_o(sum_valid),
+      .sum_tag_o  (sum_tag)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= '0;
-      sum_tag_q   <= '0;
-    end else begin
-      sum_valid_q <= restart_i ? 3'b000 : {sum_valid_q[1:0], stat_valid_q};
-      sum_tag_q   <= {sum_tag_q[1:0], tag_q};
-    end
-  end
-
-  assign sum_valid = sum_valid_q[2];
-  assign sum_tag   = sum_tag_q[2];
 
   // LOOP UPDATE
   logic                     sum_en;

@@ -30,7 +30,6 @@ module svl_tloop_lock
   localparam int Q_W = 16;
 
   typedef struct packed {
-    logic        valid;
     logic [3:0]  win_log2;
     logic [15:0] on;
     logic [15:0] off;
@@ -38,6 +37,7 @@ module svl_tloop_lock
 
   // SAMPLE POWER
   logic [EP-1:0][PW_W-1:0] centre_q, mid_q;
+  logic power_valid_q;
   tag_t power_tag_q;
 
   function automatic logic [PW_W-1:0] power(input smp_t s);
@@ -55,8 +55,18 @@ module svl_tloop_lock
 
   // BLOCK SUMS
   logic [BLOCK_W-1:0] centre_sum, mid_sum;
-  tag_t [TREE_STAGES-1:0] tree_tag_q;
+  logic block_valid;
   tag_t block_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+      power_tag_q   <= '0;
+    end else begin
+      power_valid_q <= use_i && !clear_i;
+      power_tag_q   <= '{win_log2: win_log2_i, on: on_i, off: off_i};
+    end
+  end
 
   svl_sum_tree #(
       .N     (EP),
@@ -76,30 +86,20 @@ module svl_tloop_lock
       .IN_W  (PW_W),
       .OUT_W (BLOCK_W),
       .STAGES(TREE_STAGES),
-      .SIGNED(1'b0)
+      .SIGNED(1'b0),
+      .TAG_W ($bits(tag_t))
   ) u_mid_sum (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .d_i  (mid_q),
-      .sum_o(mid_sum)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .en_i       (1'b1),
+      .valid_i    (power_valid_q),
+      .tag_i      (power_tag_q),
+      .d_i        (mid_q),
+      .sum_o      (mid_sum),
+      .sum_valid_o(block_valid),
+      .sum_tag_o  (block_tag)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_tag_q <= '0;
-      tree_tag_q  <= '0;
-    end else begin
-      power_tag_q <= '{valid: use_i && !clear_i, win_log2: win_log2_i, on: on_i, off: off_i};
-      tree_tag_q  <= {tree_tag_q[TREE_STAGES-2:0], power_tag_q};
-      if (clear_i) begin
-        for (int k = 0; k < TREE_STAGES; k++) begin
-          tree_tag_q[k].valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign block_tag = tree_tag_q[TREE_STAGES-1];
 
   // WINDOW
   logic [COUNT_W-1:0] count_q;
@@ -120,7 +120,7 @@ module svl_tloop_lock
       count_q     <= '0;
       mid_acc_q   <= '0;
       total_acc_q <= '0;
-    end else if (block_tag.valid) begin
+    end else if (block_valid) begin
       if (window_end) begin
         count_q     <= '0;
         mid_acc_q   <= '0;
@@ -148,7 +148,7 @@ module svl_tloop_lock
     end else if (clear_i) begin
       div_valid_q <= '0;
     end else begin
-      div_valid_q <= {div_valid_q[Q_W-1:0], block_tag.valid && window_end};
+      div_valid_q <= {div_valid_q[Q_W-1:0], block_valid && window_end};
     end
   end
 
