@@ -323,8 +323,8 @@ Recommended reset values:
      - 0
      - 0
    * - ``cent_shift``
-     - 10
-     - 10
+     - 5
+     - 5
    * - ``cent_dead``
      - 128
      - 128
@@ -408,39 +408,68 @@ Tap centroid
 The equalizer's tap centroid (4096 per tap, positive when the X filters weight
 older samples, see the equalizer's specification) says where the equalizer has
 put the energy of its taps. A positive centroid means that the EB samples are
-late. The loop integrates the centroid outside the dead band into a bias that
-is subtracted from the detector output, so the Gardner loop settles at a
-sampling phase where the taps are centred.
+late. The loop turns the centroid outside the dead band into a bias that is
+subtracted from the detector output, so the Gardner loop settles at a sampling
+phase closer to the one where the taps are centred.
+
+The bias is a leaky integral of the centroid excess. In steady state it is
+proportional to the excess, and it reaches that value with a time constant of
+512 pulses (about 2,000 cycles at one pulse per equalizer update). The time
+constant is chosen longer than the equalizer needs to re-centre its taps after
+the sampling phase moves.
 
 A centroid pulse is used when ``cent_en`` is set, ``lock`` is high and 1,024
 earlier pulses have arrived in cycles with ``lock`` high since ``lock`` last
 rose, so pulse 1,025 after the rise is the first one used. The count runs
 whatever ``cent_en`` is, and it returns to zero in every cycle with ``lock``
-low. The first pulses after lock are skipped because the equalizer is then still converging, and a
-centroid of unconverged taps would pull the loop off.
+low. The first pulses after lock are skipped because the equalizer is then
+still converging, and a centroid of unconverged taps would pull the loop off.
 
 .. code-block:: text
 
-   x = centroid_i - cent_dead     when centroid_i >  cent_dead
-   x = centroid_i + cent_dead     when centroid_i < -cent_dead
+   x = centroid_i - cent_dead     when centroid_i >  cent_dead and the pulse is used
+   x = centroid_i + cent_dead     when centroid_i < -cent_dead and the pulse is used
    x = 0                          otherwise
 
-   A = sat32(A + x * 256)                              on a used pulse
+   A = sat32(A + x * 256 - (A >>> 9))                  on every pulse while cent_en is set
    B = sat(A >>> cent_shift)                           to the width of S
+
+A constant excess ``x`` therefore settles ``B`` at ``x * 2^(17 - cent_shift)``.
+A pulse that is not used still leaks ``A``, so the bias fades while the loop is
+out of lock or within the first 1,024 pulses after the rise.
 
 The centroid fields are taken from the working copy as it stood at the start
 of the cycle, so a reload reaches them one cycle later. A pulse in cycle p is
 judged and its ``x`` formed in cycle p, and ``A`` takes it at the end of cycle
 p + 1. ``A`` is cleared in every cycle with ``cent_en`` low, with restart and
-on reset, and a pulse in a restart cycle is not used. ``B`` is a register that
-follows ``A`` one cycle later, saturated to the width of ``S``
+on reset, and a pulse in a restart cycle neither adds nor leaks. ``B`` is a
+register that follows ``A`` one cycle later, saturated to the width of ``S``
 (28 bits small, 30 bits large). An EB block on ``eb_x_i`` in cycle c has its
 ``S`` at the loop filter in cycle u = c + 6 (small) or c + 7 (large), two
 cycles before ``stat_o.freq`` shows its integrator, and it uses the ``B`` of
-cycle u. The bias moves the Gardner null only slowly, so an equalizer that re-centres its own taps and the loop
-do not fight. At ``cent_shift`` = 10, one tap of centroid excess moves ``B`` by
-1,024 per pulse, and the loop needs some thousands of pulses to move the
-sampling phase by half a symbol.
+cycle u.
+
+We use a leak rather than a pure integral for two reasons.
+
+- The equalizer re-centres its taps only slowly after the sampling phase
+  moves. A pure integral kept growing over that lag and carried the X centroid
+  to zero at a DGD of about 0.3 symbol. There the Y samples sit so far from
+  their centres that the lock metric rose past ``lock_off``. With ``lock`` low
+  the integral stayed where it was, the growing DGD took the detector below
+  that bias, and the loop slipped. The centroid then stayed on the other side
+  (``make sim-top_centroid``, -169 to +188 at ``cent_shift`` 5).
+- Under a DGD the detector sums both polarizations, so centring the X filters
+  moves the Y samples off their centres by the whole DGD. A proportional bias
+  leaves a residual X centroid of the uncorrected drift divided by one plus the
+  loop gain, which keeps both the Y samples and the lock metric in range.
+
+``cent_shift`` must be 5 or more. A smaller shift raises both the rate at
+which the bias builds up and its final value, so the bias outruns the
+equalizer again and the timing lock can drop while the X centroid crosses
+zero. In ``make sim-top_centroid`` (small build, DGD ramping to 0.4 symbol,
+``cent_shift`` 5, ``cent_dead`` 16) the X centroid is at -171 when the
+feedback starts and reads -30 to -57 over the last 1,200 cycles while the DGD
+keeps growing.
 
 A relock does not change the latency from the ADC to the EB input. The
 centroid pulls the phase by at most the half symbol that the Gardner detector

@@ -8,6 +8,7 @@ DELTA_MAX = 1 << 16
 INT_MAX = 1 << 24
 METRIC_MAX = 65535
 CENT_SKIP = 1024  # centroid pulses after lock rises that are not used
+CENT_LEAK = 9  # the centroid integrator loses A >> 9 on every pulse while enabled
 FREQ_LEAD = 1  # stat_o.freq shows an update one cycle before nco_delta_o does
 ANGLE_W = 20
 ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5)
@@ -204,6 +205,7 @@ class Tloop:
         self.cent_acc = 0  # A
         self.bias = 0  # B
         self.excess = 0  # x of a used pulse, taken into A a cycle later
+        self.leak = False  # a pulse of the last cycle, leaking A in this one
         self.pulses = 0  # centroid pulses with lock high since lock rose
         self.filter_queue = []  # (loop filter cycle, S, gains)
 
@@ -277,8 +279,12 @@ class Tloop:
         elif centroid_valid:
             self.pulses += 1
         self.bias = int(sat(self.cent_acc >> gains.cent_shift, detector_width(self.p)))
-        self.cent_acc = int(sat(self.cent_acc + self.excess * 256, 32)) if gains.cent_en else 0
+        if not gains.cent_en:
+            self.cent_acc = 0
+        elif self.leak:
+            self.cent_acc = int(sat(self.cent_acc + self.excess * 256 - (self.cent_acc >> CENT_LEAK), 32))
         self.excess = excess
+        self.leak = bool(centroid_valid and gains.cent_en)
 
         # SPECTRAL-LINE ESTIMATOR ON THE CD STREAM
         if cd_valid:

@@ -37,6 +37,7 @@ module svl_tloop
   localparam int HOLD_CYCLES = 16;
   localparam int CENT_SETTLE = 1024;  // centroid pulses after lock before any is used
   localparam int CENT_W = 32;
+  localparam int CENT_LEAK = 9;  // leak of the centroid integrator per pulse, 2^-9
 
   typedef enum logic [2:0] {
     ST_START = 3'd0,
@@ -359,9 +360,13 @@ module svl_tloop
   logic [$clog2(CENT_SETTLE+1)-1:0] settle_q;
   logic signed [CENT_W-1:0] cent_acc_q;
   logic signed [16:0] cent_excess, cent_excess_q;
-  logic cent_use_q;
-  logic signed [CENT_W:0] cent_next;
+  logic cent_use, cent_pulse_q;
+  logic signed [  CENT_W:0] cent_next;
   logic signed [CENT_W-1:0] cent_shifted;
+
+  assign cent_use = centroid_valid_i && cent_en_q && lock_q && settle_q == $bits(
+      settle_q
+  )'(CENT_SETTLE);
 
   // The pulse is judged against the registered configuration and added one
   // cycle later, which keeps the EB epoch compare out of the accumulator.
@@ -375,19 +380,23 @@ module svl_tloop
     else cent_excess = '0;
   end
 
-  assign cent_next = (CENT_W + 1)'(cent_acc_q) + ((CENT_W + 1)'(cent_excess_q) <<< 8);
+  // Every pulse leaks part of A, used or not. The bias then settles at a
+  // fixed multiple of the centroid excess instead of winding up behind the
+  // equalizer's own lag, and it fades while the centroid is not trusted.
+  assign cent_next = (CENT_W + 1)'(cent_acc_q) + ((CENT_W + 1)'(cent_excess_q) <<< 8)
+      - (CENT_W + 1)'(cent_acc_q >>> CENT_LEAK);
   assign cent_shifted = cent_acc_q >>> cent_shift_q;
 
   always_ff @(posedge clk_i) begin
-    cent_excess_q <= cent_excess;
+    cent_excess_q <= cent_use ? cent_excess : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q   <= '0;
-      cent_use_q <= 1'b0;
-      cent_acc_q <= '0;
-      bias_q     <= '0;
+      settle_q     <= '0;
+      cent_pulse_q <= 1'b0;
+      cent_acc_q   <= '0;
+      bias_q       <= '0;
     end else begin
       if (restart_i || !lock_q) begin
         settle_q <= '0;
@@ -395,13 +404,11 @@ module svl_tloop
         settle_q <= settle_q + 1'b1;
       end
 
-      cent_use_q <= centroid_valid_i && cent_en_q && lock_q && !restart_i && settle_q == $bits(
-          settle_q
-      )'(CENT_SETTLE);
+      cent_pulse_q <= centroid_valid_i && cent_en_q && !restart_i;
 
       if (restart_i || !cent_en_q) begin
         cent_acc_q <= '0;
-      end else if (cent_use_q) begin
+      end else if (cent_pulse_q) begin
         if (cent_next > (CENT_W + 1)'(CENT_MAX)) cent_acc_q <= CENT_MAX;
         else if (cent_next < (CENT_W + 1)'(CENT_MIN)) cent_acc_q <= CENT_MIN;
         else cent_acc_q <= CENT_W'(cent_next);
