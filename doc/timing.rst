@@ -302,6 +302,38 @@ Three units miss the clock by the report slack.
 deskew products. Inside ``svl_top`` the configuration leaves a register, so
 that path has more margin there.
 
+The front end and the timing loop were run again at P = 32 on ``bba268d``,
+after the block sums of both units moved their valid and tag pipelines into
+the adder tree and the centroid integrator of the timing loop gained its leak.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells (registers)
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``svl_fe``
+     - 531,603 (55,293)
+     - +36 ps
+     - +13 ps
+     - ``cfg_i[203]`` to ``g_frac[0].u_frac.early_q[1086]``
+     - ``make synth-unit UNIT=svl_fe P=32``
+   * - ``svl_tloop``
+     - 151,727 (21,512)
+     - +114 ps
+     - +235 ps
+     - ``u_est.prod_ri_q[1]`` to ``u_est.acc_im_q[39]``
+     - ``make synth-unit UNIT=svl_tloop P=32``
+
+Both still meet the clock. The front end gives the same cell and register
+count as before, as expected for a change that only moves registers between
+modules. The worst path of the timing loop is still in the spectral-line
+estimator, and the centroid integrator with its leak is not among the 20
+worst ends.
+
 Pilot and demapper at P = 96
 ----------------------------
 
@@ -339,6 +371,46 @@ In the demapper the
 noise and signal means are scaled by 683/65536 at P = 96, and the product ends
 in a carry chain of about 40 bits.
 
+Front end and interpolator at P = 96
+------------------------------------
+
+Both units meet the clock at the large build. ``svl_interp`` was run on
+``d5c4327`` and ``svl_fe`` on ``63a84a2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - P
+     - corner
+     - cells (registers)
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``svl_fe``
+     - 96
+     - SS, RVT
+     - 1,460,148 (146,809)
+     - +266 ps
+     - +20 ps
+     - ``cfg_i[217]`` to ``g_frac[3].u_frac.early_q[3262]``
+     - ``make synth-unit UNIT=svl_fe P=96``
+   * - ``svl_interp``
+     - 96
+     - SS, RVT
+     - 1,249,225 (194,304)
+     - +45 ps
+     - +34 ps
+     - ``g_out[149].u_yi.mu2_q[2]`` to ``g_out[149].u_xi.v1_q[14]``
+     - ``make synth-unit UNIT=svl_interp P=96``
+
+As at P = 32, the worst path of ``svl_fe`` starts at the configuration port
+and ends in the fractional deskew products, so it has more margin inside
+``svl_top``. The worst paths of the interpolator are the Horner steps of the
+Farrow sections (fraction times the previous term plus a coefficient, one step
+per stage), the same kind of path as at P = 32.
+
 Not run
 -------
 
@@ -349,9 +421,9 @@ The following were not run, so no figure here stands for them.
   minutes and about 7 to 9 GB, and the machine's 24 GB are shared, so the
   whole design fits neither the memory nor the time at hand. The units and
   the glue above stand for it.
-- Units at P = 96, except ``svl_cpr``, ``svl_cpr_loop``, ``svl_pilot`` and
-  ``svl_demap``. ``svl_cpr_dpll`` was not run again after its tag-driven ramp
-  select moved into registers.
+- Units at P = 96, except ``svl_cpr``, ``svl_cpr_loop``, ``svl_pilot``,
+  ``svl_demap``, ``svl_fe`` and ``svl_interp``. ``svl_cpr_dpll`` was not run
+  again after its tag-driven ramp select moved into registers.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
