@@ -482,7 +482,7 @@ estimator on, V&V off and the DPLL on.
    * - TL_LOCK
      - LOCK_ON 31457, LOCK_OFF 32113
    * - TL_CENT
-     - CENT_EN 0, CENT_SHIFT 10, CENT_DEAD 128
+     - CENT_EN 0, CENT_SHIFT 5, CENT_DEAD 128
    * - EQ_CONV
      - CONV_THRESH 4096, CONV_COUNT 8
    * - EQ_RDE_LEN

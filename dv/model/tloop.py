@@ -137,7 +137,7 @@ def gains_of(loop, cfg):
 
 class TloopConfig:
     def __init__(self, acq_en=1, acq_log2=7, kp_shift=7, ki_shift=5, lock_win_log2=7, lock_on=31457,
-                 lock_off=32113, cent_en=0, cent_shift=10, cent_dead=128):
+                 lock_off=32113, cent_en=0, cent_shift=5, cent_dead=128):
         self.acq_en = int(acq_en)
         self.acq_log2 = int(acq_log2)
         self.kp_shift = int(kp_shift)

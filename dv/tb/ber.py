@@ -62,7 +62,7 @@ def unit_fields(s, mod):
                    los_high=128, los_hold=16),
         "cd": dict(bypass=0, bank=1),
         "tl": dict(acq_en=1, acq_log2=7 if small else 6, kp_shift=8 if small else 11, ki_shift=7 if small else 10,
-                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=10, cent_dead=128),
+                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128),
         "eq": dict(dd_en=1, mu_cma_shift=12, mu_dd_shift=12, cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy,
                    mu_rde_shift=13, rde_updates=s.rde, conv_thresh=4096, conv_count=8, corr_thresh=32768),
         "foe": dict(en=1, win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift),

@@ -129,7 +129,7 @@ def reset_values(p):
         FE_LOS: (fields(low=(64, 0), high=(128, 16)), 0xFFFFFFFF),
         FE_LOS_HOLD: (16, 0xFF),
         TL_LOCK: (fields(on=(31457, 0), off=(32113, 16)), 0xFFFFFFFF),
-        TL_CENT: (fields(en=(0, 0), shift=(10, 8), dead=(128, 16)), 0xFF1F01),
+        TL_CENT: (fields(en=(0, 0), shift=(5, 8), dead=(128, 16)), 0xFF1F01),
         EQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
         EQ_RDE_LEN: (256, 0xFFFF),
         EQ_CORR: (32768, 0xFFFF),

@@ -121,7 +121,7 @@ module svl_regs
     cfg.tl.lock_win_log2 = (P == 32) ? 4'd7 : 4'd5;
     cfg.tl.lock_on = 16'd31457;
     cfg.tl.lock_off = 16'd32113;
-    cfg.tl.cent_shift = 5'd10;
+    cfg.tl.cent_shift = 5'd5;
     cfg.tl.cent_dead = 8'd128;
     cfg.eq.dd_en = 1'b1;
     cfg.eq.mu_cma_shift = 5'd12;
