@@ -37,7 +37,6 @@ module svl_tloop
   localparam int HOLD_CYCLES = 16;
   localparam int CENT_SETTLE = 1024;  // centroid pulses after lock before any is used
   localparam int CENT_W = 32;
-  localparam int CENT_LEAK = 9;  // leak of the centroid integrator per pulse, 2^-9
 
   typedef enum logic [2:0] {
     ST_START = 3'd0,
@@ -352,6 +351,7 @@ module svl_tloop
   // TAP CENTROID
   // The equalizer needs time after lock to converge, so the first pulses are
   // only counted.
+  localparam int CENT_LEAK = 9;  // A loses A >>> CENT_LEAK on every pulse
   localparam logic signed [CENT_W-1:0] CENT_MAX = {1'b0, {(CENT_W - 1) {1'b1}}};
   localparam logic signed [CENT_W-1:0] CENT_MIN = {1'b1, {(CENT_W - 1) {1'b0}}};
   localparam logic signed [SUM_W-1:0] BIAS_MAX = {1'b0, {(SUM_W - 1) {1'b1}}};
