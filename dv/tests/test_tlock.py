@@ -186,6 +186,36 @@ async def test_centroid_bias(dut):
     assert moved[0] > up[0] + 1024, f"the centroid acted {moved[0] - up[0]} cycles after lock, before 1,024 pulses"
 
 
+@cocotb.test()
+async def test_centroid_leak(dut):
+    """After the signal vanishes and lock falls, the centroid bias leaks away instead of holding."""
+    p = build_p(dut)
+    cycles, gone = (2000, 1600) if p == 32 else (1600, 1350)
+    cfg = TloopConfig.recommended(p)
+    cfg.cent_en, cfg.cent_shift, cfg.cent_dead = 1, 8, 128
+    stim = channel_stimulus(p, cycles, 300, 38, cfg=cfg)
+    stim.x[gone:] = 0
+    stim.y[gone:] = 0
+    rng = np.random.default_rng(38)
+    stim.centroid_valid[:] = True
+    stim.centroid[:] = rng.integers(200, 601, cycles)
+    rec = await run(dut, stim)
+    up, down = rises(rec), falls(rec)
+    assert up.size and up[0] + 1024 < gone, "lock did not rise early enough for the centroid to act"
+    assert down.size and down[-1] > gone, "lock did not fall after the signal vanished"
+
+    # With a zero input the detector sums to zero, so each used block moves the integrator by the
+    # bias alone, and a bias that leaks makes those steps shrink.
+    steps = -np.diff(rec.freq[down[-1]:].astype(np.int64))
+    steps = steps[steps != 0]
+    dut._log.info("lock up in cycle %d, down in cycle %d; integrator steps after the fall %s .. %s",
+                  up[0], down[-1], steps[:4].tolist(), steps[-4:].tolist())
+    assert steps.size >= 64, f"only {steps.size} integrator steps after lock fell"
+    assert (steps > 0).all(), "the bias changed sign after lock fell"
+    first, last = steps[:16].mean(), steps[-16:].mean()
+    assert last < 0.9 * first, f"the bias did not leak after lock fell: steps {first:.0f} then {last:.0f}"
+
+
 def model_without_centroid(stim):
     plain = Stimulus(stim.p, stim.cycles)
     plain.x, plain.y, plain.valid, plain.cfg = stim.x, stim.y, stim.valid, stim.cfg
