@@ -465,8 +465,9 @@ outcome against the transmitted data or the channel's true timing.
      - Lock and lock metric against the model in every cycle. Lock at 100,
        300 and 500 ppm within 20,000 symbols and held, no lock on zeros,
        white or band-shaped noise, lock lost after the signal vanishes, a
-       relock whose preload sees odd EB parity, and centroid pulses that act
-       only from the 1,025th after lock.
+       relock whose preload sees odd EB parity, centroid pulses that act
+       only from the 1,025th after lock, and a centroid bias that leaks away
+       once lock has fallen on a vanished signal.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one
@@ -620,11 +621,11 @@ machine, so no test time is given for them.
        112 wrong symbols per polarization, all inside the slip windows
    * - ``sim-top_polmap``
      - 3 of 3 pass, X and Y aligned to the same transmitted symbol
-   * - ``sim-top_centroid``
-     - fails (known failure): the centroid drifts to -169 before the feedback
-       acts and then overshoots to +188
+   * - ``sim-top_centroid``, ``sim-verilator-top_centroid``
+     - pass: the centroid drifts to -171 before the feedback acts and reads
+       -30 to -57 over the last 1,200 cycles, with right data
    * - ``sim-tlock``
-     - 7 of 7 pass. The detector asserts lock about 10,880 symbols after the
+     - 8 of 8 pass. The detector asserts lock about 10,880 symbols after the
        stream starts at 100, 300 and 500 ppm, RMS timing error 0.87, 1.02 and
        1.48 % UI
    * - ``sim-tlock96``
