@@ -67,6 +67,8 @@ module svl_sum_tree #(
   assign sum_o = g_stage[STAGES-1].sum_q;
 
   // VALID AND TAG
+  // A tree whose sum needs no valid leaves these ports open, and synthesis
+  // removes the pipeline.
   logic [STAGES-1:0]            valid_q;
   logic [STAGES-1:0][TAG_W-1:0] tag_q;
 
