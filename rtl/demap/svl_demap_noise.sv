@@ -164,11 +164,30 @@ module svl_demap_noise
   logic [POW_W-1:0] mean_d, mean_q;
   logic [SIG_W-1:0] sig_mean_d, sig_mean_q;
 
+  // ((sum of parts) >> 5) * MEAN_MUL >> 11, taken as one sum of shifted terms. Each part
+  // enters without its five low bits, and their own sum supplies the carry that the
+  // truncation of the total would keep. Synthesis then builds a single carry-save tree
+  // instead of an adder in front of the constant product.
+  function automatic logic [MEAN_W-1:0] scaled_mean(logic [GROUPS-1:0][PART_W-1:0] parts);
+    logic [4+$clog2(GROUPS+1):0] low;
+    logic [MEAN_W-1:0] sum;
+    low = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      low = low + (5 + $clog2(GROUPS + 1))'(parts[g][4:0]);
+    end
+    sum = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (((MEAN_MUL >> i) & 1) != 0) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          sum = sum + (MEAN_W'(parts[g] >> 5) << i);
+        end
+        sum = sum + (MEAN_W'(low >> 5) << i);
+      end
+    end
+    return sum >> 11;
+  endfunction
+
   always_comb begin
-    logic [TOTAL_W-1:0] total;
-    logic [TOTAL_W-1:0] sig_total;
-    total = '0;
-    sig_total = '0;
     for (int g = 0; g < GROUPS; g++) begin
       part_d[g] = '0;
       sig_part_d[g] = '0;
@@ -176,13 +195,9 @@ module svl_demap_noise
         part_d[g] = part_d[g] + PART_W'(power_q[g*GROUP+i]);
         sig_part_d[g] = sig_part_d[g] + PART_W'(sig_power_q[g*GROUP+i]);
       end
-      total = total + TOTAL_W'(part_q[g]);
-      sig_total = sig_total + TOTAL_W'(sig_part_q[g]);
     end
-    // The sums lose their five low bits first, which shortens the carry chain of the
-    // product at P = 96 and changes nothing at P = 32.
-    mean_d = POW_W'((MEAN_W'(total >> 5) * MEAN_W'(MEAN_MUL)) >> 11);
-    sig_mean_d = SIG_W'((MEAN_W'(sig_total >> 5) * MEAN_W'(MEAN_MUL)) >> 11);
+    mean_d = POW_W'(scaled_mean(part_q));
+    sig_mean_d = SIG_W'(scaled_mean(sig_part_q));
   end
 
   // LEAKY AVERAGES
