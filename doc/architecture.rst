@@ -146,7 +146,7 @@ Unit boundaries
    * - ``svl_pilot``
      - CPR output
      - ``sym_t[P]`` per polarization, pilot flags, ``side_t``
-     - ceil(256/P) + 4
+     - ceil(256/P) + 6
    * - ``svl_demap``
      - pilot output
      - AXI4-Stream master, ``out_epoch_o``, ``drop_o``
@@ -200,4 +200,4 @@ Latency
 -------
 
 The ADC-to-LLR latency, EB residency excluded, is ``lat_total(P)`` in
-``svl_pkg``: 134 cycles in the small build and 129 in the large build.
+``svl_pkg``: 137 cycles in the small build and 132 in the large build.

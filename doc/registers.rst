@@ -169,7 +169,7 @@ Register map
    * - 0x008
      - LATENCY
      - RO
-     - 135 (small), 130 (large)
+     - 137 (small), 132 (large)
      - ADC-to-LLR latency in cycles, EB residency excluded
    * - 0x010
      - CTRL

@@ -5,8 +5,8 @@ module svl_pilot_lock_check
     parameter  int P     = 32,
     localparam int POS_W = $clog2(PILOT_MAX + 1),
     localparam int OFF_W = $clog2(PILOT_MAX),
-    localparam int REACH = (PILOT_MAX + P - 1) / P - 2,
-    localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 1),
+    localparam int REACH = (PILOT_MAX + P - 1) / P,
+    localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 2),
     localparam int SLOTS = (P + PILOT_MIN - 1) / PILOT_MIN
 ) (
     input logic                            clk_i,

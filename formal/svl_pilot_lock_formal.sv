@@ -6,7 +6,7 @@ module svl_pilot_lock_formal
     localparam int POS_W  = $clog2(PILOT_MAX + 1),
     localparam int OFF_W  = $clog2(PILOT_MAX),
     localparam int LANE_W = $clog2(P),
-    localparam int SEQ_W  = $clog2((PILOT_MAX + P - 1) / P + 1),
+    localparam int SEQ_W  = $clog2((PILOT_MAX + P - 1) / P + 2),
     localparam int SLOTS  = (P + PILOT_MIN - 1) / PILOT_MIN
 ) (
     input logic                                 clk_i,

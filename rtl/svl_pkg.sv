@@ -69,7 +69,7 @@ package svl_pkg;
   endfunction
 
   function automatic int lat_pilot(int p);
-    return (PILOT_MAX + p - 1) / p + 4;
+    return (PILOT_MAX + p - 1) / p + 6;
   endfunction
 
   function automatic int lat_total(int p);

@@ -57,7 +57,7 @@ Latency and block rule
 ----------------------
 
 A block on the input ports in cycle t leaves in cycle t + ``lat_pilot(P)``
-(12 cycles at P = 32, 7 at P = 96) with its valid and epoch. The other
+(14 cycles at P = 32, 9 at P = 96) with its valid and epoch. The other
 fields of the input sideband are not used. Idle cycles pass through the delay
 line like blocks, with both flag vectors and ``lock_o`` low. The symbols on
 ``x_o`` and ``y_o`` in an idle cycle carry no defined value.
@@ -77,13 +77,13 @@ up to D earlier blocks that are still in the delay line:
      - ``lat_pilot(P)``
      - D
    * - 32
-     - 12
-     - 6
+     - 14
+     - 8
    * - 96
-     - 7
-     - 1
+     - 9
+     - 3
 
-In general ``D = lat_pilot(P) - 6 = ceil(256/P) - 2``. A transaction model
+In general ``D = lat_pilot(P) - 6 = ceil(256/P)``. A transaction model
 can still work block by block and needs no cycle model. It holds the records
 of the last D blocks, lets block b rewrite them, and releases the record of
 block b - D to the output stage after block b. Records still held at the end
@@ -299,18 +299,19 @@ A slip confirmed in block b whose change point lies in an earlier block
 b - j, at lane l, rewrites the records of the same input polarization that
 are still held. Every lane from l on of block b - j and every lane of blocks
 b - j + 1 to b - 1 get the new rotation, in the records whose ``lock`` is set.
-When j > D the rewrite starts at lane 0 of block b - D instead. Only the first
-confirmed slip of a block can reach back into earlier blocks, so a block
-rewrites earlier records at most once per polarization.
+Only the first confirmed slip of a block can reach back into earlier blocks,
+so a block rewrites earlier records at most once per polarization.
 
-With j <= D the FEC decoder sees in the wrong quadrant only the symbols
-between the slip itself and the first disagreeing pilot, fewer than S. The
-condition holds whenever ``S <= D*P + k``, where k is the lane of the
-confirming pilot, so always for S <= 192 at P = 32 and for S <= 96 at
-P = 96. Beyond that the symbols from the change point up to block b - D stay
-in the old quadrant as well. The reach is set by the delay line, because the
-lock state machines see a block four cycles after it enters and one idle
-cycle must fit in the remaining ``ceil(256/P)`` cycles.
+The change point is the previous pilot at ``off``, S symbols before the
+confirming pilot at lane k, so ``j = ceil((S - k)/P)``. With S at most 256
+this never exceeds ``ceil(256/P) = D``, so every held record that needs the
+new rotation gets it, for every spacing and whether or not S is a multiple of
+P. The FEC decoder therefore sees in the wrong quadrant only the symbols
+between the slip itself and the first disagreeing pilot, fewer than S.
+
+The delay line sets this reach. The lock state machines see a block four
+cycles after it enters, the records of D blocks must follow it, and one idle
+cycle must fit among them, which gives ``lat_pilot(P) = ceil(256/P) + 6``.
 
 X/Y assignment
 --------------
@@ -480,7 +481,15 @@ entered in cycle t.
 Testbenches
 -----------
 
-Besides the bit-true unit test against the transaction model, the targets
+The bit-true unit test (``sim-pilot`` and ``sim-pilot96``) compares every
+output with the transaction model. One of its cases slips the quadrant by +1
+and -1 at S = 256 and at S = 200, which is not a multiple of P in either
+build, with an idle cycle between the two pilots that confirm the first slip.
+At S = 256 and P = 32 the change point lies exactly D blocks back. Besides the
+model comparison, every decision from lock on must equal the transmitted
+symbol except those from a slip up to its first pilot.
+
+Besides the bit-true unit test, the targets
 ``sim-pilot_sync`` and ``sim-pilot_sync96`` check the unit
 against the transmitted stream itself. A transmitter built from the pilot
 scheme of ``doc/interface.rst`` feeds both inputs through a quadrant rotation,

@@ -119,7 +119,7 @@ def quantize(z, rms, width, rng=None, noise=0.0):
 
 # CHAIN MODEL
 def lat_pilot(p):
-    return (256 + p - 1) // p + 4
+    return (256 + p - 1) // p + 6
 
 
 class ChainModel:

@@ -63,7 +63,7 @@ def next_window(w):
 
 
 def lat_pilot(p):
-    return (256 + p - 1) // p + 4
+    return (256 + p - 1) // p + 6
 
 
 # LOCK STATE MACHINE
@@ -298,8 +298,7 @@ class PilotModel:
             earlier = [sl for sl in slips[pol] if sl[0][0] < number]
             if slips[pol] and slips[pol][0] in earlier:
                 (start, lane), _, new = slips[pol][0]
-                if number - start > self.depth:
-                    start, lane = number - self.depth, 0
+                assert number - start <= self.depth, "slip change point beyond the held records"
                 for held in self.held:
                     entry = held["pols"][pol]
                     if held["gen"] != self.gen or not entry["lock"] or held["number"] < start:

@@ -90,7 +90,7 @@ def fields(**values):
 
 
 def lat_pilot(p):
-    return -(-256 // p) + 4
+    return -(-256 // p) + 6
 
 
 def latency(p):

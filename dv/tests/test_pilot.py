@@ -14,7 +14,7 @@ def build_p(dut):
 
 
 def lat_pilot(p):
-    return (256 + p - 1) // p + 4
+    return (256 + p - 1) // p + 6
 
 
 # STIMULUS
@@ -59,11 +59,28 @@ class Stream:
         self.segments.append(dict(start=len(self.truth) - blocks, blocks=blocks, spacing=spacing, rot=rot,
                                   swap=swap, pilots=pilots, next=first + count))
 
-    def schedule(self, valid_rng):
-        """Spread the blocks over cycles; a restart pulse lands on the idle cycle before its block if any."""
+    def schedule(self, valid_rng, idle_before=()):
+        """Spread the blocks over cycles; a restart pulse lands on the idle cycle before its block if any.
+
+        idle_before names blocks that get an idle cycle just ahead of them, where the EB allows one.
+        """
         p = self.p
         blocks = len(self.truth)
-        valid = chain.idle_pattern(valid_rng, blocks + blocks // (2 * p) + 8, p)
+        if idle_before:
+            valid = [False, False]
+            since, gap, b = 2 * p + 1, int(valid_rng.integers(2 * p + 1, 3 * p + 1)), 0
+            while b < blocks:
+                wanted = b in idle_before
+                soon = any(b < later <= b + 2 * p + 1 for later in idle_before)
+                if since > 2 * p and (wanted or (since >= gap and not soon)):
+                    valid.append(False)
+                    since, gap = 0, int(valid_rng.integers(2 * p + 1, 3 * p + 1))
+                else:
+                    valid.append(True)
+                    since, b = since + 1, b + 1
+            valid = np.array(valid + [True] * 8)
+        else:
+            valid = chain.idle_pattern(valid_rng, blocks + blocks // (2 * p) + 8, p)
         valid[:2] = False
         self.slots = np.flatnonzero(valid)[:blocks]
         self.cycles = int(self.slots[-1]) + 1
@@ -236,3 +253,62 @@ async def test_false_lock_and_relock(dut):
 
     tail = range(gone["start"] + gone["blocks"] // 2, gone["start"] + gone["blocks"])
     assert not any(results[b][1][0].any() for b in tail), "lock held without pilots"
+
+
+@cocotb.test()
+async def test_slip_reach(dut):
+    """Slips of +1 and -1 quadrant at S = 256 and S = 200, an idle cycle between the confirming pilots of the first.
+
+    The change point lies up to ceil(256/P) blocks before the confirming pilot. Besides the bit-true
+    comparison, every symbol from lock on must be decided right except those from a slip to its first pilot.
+    """
+    p = build_p(dut)
+    rng = np.random.default_rng(51)
+    stream = Stream(rng, p)
+    slip_segments = []
+    idle_before = set()
+    for index, spacing in enumerate((256, 200)):
+        pilots = 10 + 8 + 5 + 8 + 12
+        stream.segment(-(-pilots * spacing // p), spacing, rot=index, snr_db=20.0, commit=index > 0)
+        for turns in (1, -1):
+            stream.segment(-(-6 * spacing // p), spacing, rot=(index + max(turns, 0)) % 4, snr_db=20.0,
+                           carry=True)
+            seg = stream.segments[-1]
+            slip_segments.append(seg)
+            change = seg["start"] + int(np.flatnonzero(np.concatenate(
+                [stream.truth[b][0] for b in range(seg["start"], seg["start"] + seg["blocks"])]))[0]) // p
+            # The EB keeps idles more than 2P cycles apart, so not every slip can get one.
+            if all(abs(change + 2 - other) > 2 * p + 1 for other in idle_before):
+                idle_before.add(change + 2)
+    stream.schedule(np.random.default_rng(52), idle_before)
+    assert min(idle_before) < slip_segments[0]["start"] + slip_segments[0]["blocks"]
+    for b in idle_before:
+        assert stream.slots[b] - stream.slots[b - 1] == 2, f"no idle cycle ahead of block {b}"
+    records = await run_stream(dut, stream)
+    results = compare(dut, stream, records)
+
+    for index in range(2):
+        locked, first_slip, second_slip = stream.segments[3 * index:3 * index + 3]
+        first = lock_blocks(stream, results, locked)
+        assert first is not None, f"S={locked['spacing']}: no lock before the slips"
+        end = second_slip["start"] + second_slip["blocks"]
+        truth_flags = np.concatenate([stream.truth[b][0] for b in range(first, end)]).astype(bool)
+        allowed = np.zeros(truth_flags.size, dtype=bool)
+        for seg in (first_slip, second_slip):
+            at = (seg["start"] - first) * p
+            allowed[at:at + int(np.flatnonzero(truth_flags[at:])[0])] = True
+        for o in range(2):
+            got_re = np.concatenate([results[b][0][o][0] for b in range(first, end)])
+            got_im = np.concatenate([results[b][0][o][1] for b in range(first, end)])
+            got_flags = np.concatenate([results[b][1][o] for b in range(first, end)]).astype(bool)
+            ref_re = np.concatenate([stream.truth[b][1 + o][0] for b in range(first, end)])
+            ref_im = np.concatenate([stream.truth[b][1 + o][1] for b in range(first, end)])
+            assert np.array_equal(got_flags, truth_flags), f"S={locked['spacing']} output {o}: flags off the pilots"
+            wrong = ((got_re < 0) != (ref_re < 0)) | ((got_im < 0) != (ref_im < 0))
+            extra = np.flatnonzero(wrong & ~allowed)
+            assert extra.size == 0, (f"S={locked['spacing']} output {o}: {extra.size} wrong symbols beyond the "
+                                     f"slip windows, first at symbol {extra[0] + first * p}")
+            missed = np.flatnonzero(allowed & ~wrong)
+            assert missed.size == 0, f"S={locked['spacing']} output {o}: symbols before the first pilot corrected"
+            dut._log.info("S=%d output %d: %d wrong symbols, all between a slip and its first pilot",
+                          locked["spacing"], o, int(wrong.sum()))

@@ -10,7 +10,7 @@ STRUCTS = pkg_structs()
 
 
 def lat_pilot(p):
-    return -(-256 // p) + 4
+    return -(-256 // p) + 6
 
 
 def lock_bound(lock_count):

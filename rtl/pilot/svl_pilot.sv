@@ -28,7 +28,7 @@ module svl_pilot
   localparam int OFF_W = $clog2(PILOT_MAX);
   localparam int IDX_W = POS_W + 2;
   localparam int LANE_W = $clog2(P);
-  localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 1);  // counts blocks up to ceil(256/P)
+  localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 2);  // blocks up to the oldest record
 
   // WORKING CONFIGURATION
   logic             loaded_q;

@@ -7,8 +7,8 @@ module svl_pilot_lock
     localparam int POS_W = $clog2(PILOT_MAX + 1),
     localparam int OFF_W = $clog2(PILOT_MAX),
     localparam int LANE_W = $clog2(P),
-    localparam int REACH = (PILOT_MAX + P - 1) / P - 2,  // blocks a slip can reach back
-    localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 1)
+    localparam int REACH = (PILOT_MAX + P - 1) / P,  // blocks a slip can reach back
+    localparam int SEQ_W = $clog2((PILOT_MAX + P - 1) / P + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -260,6 +260,8 @@ module svl_pilot_lock
                   change_lane_d = pend_lane_d;
                   change_rot_d = rot_d;
                 end else if (back > SEQ_W'(REACH)) begin
+                  // Pilots on the grid are never more than REACH blocks apart. The clamp only
+                  // keeps the rewrite inside the records when the pilot input is off the grid.
                   slip_d = 1'b1;
                   slip_back_d = SEQ_W'(REACH);
                   slip_lane_d = '0;
