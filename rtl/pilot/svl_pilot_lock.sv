@@ -43,6 +43,7 @@ module svl_pilot_lock
   localparam int FILL = 5;
   localparam int CHECKS_MIN = 6;
   localparam int IDX_W = POS_W + 2;
+  localparam int COUNT_W = $clog2(SLOTS + 1);  // pilots of one block
 
   typedef enum logic [1:0] {
     ST_SEARCH = 2'd0,
@@ -101,50 +102,166 @@ module svl_pilot_lock
     end
   end
 
+  // PILOTS AT THE OFFSET
+  // The offset moves only on entry to VERIFY, so the pilots and lanes are taken at the held and
+  // at the found offset in parallel, and the late entry decision only picks one of them.
+  logic                         enter;
+  logic [SLOTS-1:0][       1:0] quad_held;
+  logic [SLOTS-1:0][       1:0] quad;
+  logic [SLOTS-1:0]             present_held;
+  logic [SLOTS-1:0]             present;
+  logic [SLOTS-1:0][LANE_W-1:0] lane;
+  logic [IDX_W-1:0]             first_held;
+  logic [IDX_W-1:0]             first_found;
+  logic [IDX_W-1:0]             first_restart;
+
+  function automatic logic [IDX_W-1:0] lane_of(logic [OFF_W-1:0] offset, logic [POS_W-1:0] pos,
+                                               logic [POS_W-1:0] spacing);
+    logic [IDX_W-1:0] result;
+    result = IDX_W'(offset) - IDX_W'(pos);
+    if (IDX_W'(offset) < IDX_W'(pos)) begin
+      result = result + IDX_W'(spacing);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    logic [IDX_W-1:0] first;
+    enter = valid_i && !restart_i && state_q == ST_SEARCH && found_i;
+    first_held = lane_of(off_q, pos_i, spacing_i);
+    first_found = lane_of(found_off_i, pos_i, spacing_i);
+    first_restart = lane_of('0, pos_i, spacing_i);
+    first = enter ? first_found : first_held;
+    for (int j = 0; j < SLOTS; j++) begin
+      quad_held[j] = quad_i[off_q][j];
+      quad[j] = enter ? quad_i[found_off_i][j] : quad_held[j];
+      present_held[j] = valid_i && present_i[off_q][j];
+      present[j] = enter ? valid_i && present_i[found_off_i][j] : present_held[j];
+      lane[j] = LANE_W'(first + IDX_W'(j) * IDX_W'(spacing_i));
+    end
+  end
+
+  // PILOT TERMS
+  // Every term the pilots need from their data is formed here for each way the block can go.
+  // Checks and windows use the pilots at the held offset, because a block that enters VERIFY
+  // only fills the history. The walk over the pilots below then steers small flags only.
+  // The two new bits of the next window are the expected pilot bits (b0 in bit 7, b1 in bit 8).
+  function automatic logic [8:0] next_window(logic [8:0] window);
+    return {window[6] ^ window[1], window[5] ^ window[0], window[8:2]};
+  endfunction
+
+  function automatic logic [1:0] quad_of(logic [1:0] bits);
+    return {bits[1], bits[1] ^ bits[0]};
+  endfunction
+
+  function automatic logic [8:0] load_window(logic [FILL-1:0][1:0] hist, logic [1:0] rotation);
+    logic [FILL-1:0][1:0] u;
+    for (int i = 0; i < FILL; i++) begin
+      u[i] = hist[i] - rotation;
+    end
+    return {
+      u[0][1], bit0(u[0]), u[1][1], bit0(u[1]), u[2][1], bit0(u[2]), u[3][1], bit0(u[3]), u[4][1]
+    };
+  endfunction
+
+  logic [SLOTS-1:0][FILL-1:0][      1:0]      hist_after;  // history register after slot j
+  logic [SLOTS-1:0][     3:0]                 fails;  // rotation r fails the check of slot j
+  logic [SLOTS-1:0][     1:0]                 rot_held;  // pilot rotation in LOCK since block start
+  logic [SLOTS-1:0][     8:0]                 window_held;  // window after slot j
+  logic [SLOTS-1:0][     3:0][SLOTS-1:0][1:0] rot_entered;  // [entry slot][rotation][slot]
+  logic [SLOTS-1:0][     3:0][SLOTS-1:0][8:0] window_entered;  // [entry slot][rotation][after slot]
+  logic [SLOTS-1:0][     3:0]                 zero_entered;
+  logic [  SLOTS:0]                           over_held;  // window_errors_q + k above the limit
+  logic [  SLOTS:0]                           over_fresh;  // k above the limit
+  logic [  SLOTS:0]                           wrap_held;  // window_count_q + k is the last of 64
+
+  always_comb begin
+    logic [FILL-1:0][1:0] hist;
+    logic [FILL-1:0][1:0] hist_held;
+    logic [8:0] window;
+    logic [8:0] upcoming;
+    logic [1:0] u0;
+    logic [1:0] u2;
+    logic [1:0] u4;
+    logic u5_b1;
+
+    hist = quad_hist_q;
+    hist_held = quad_hist_q;
+    rot_entered = '0;
+    window_entered = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      for (int r = 0; r < 4; r++) begin
+        u0 = quad_held[j] - 2'(r);
+        u2 = hist_held[1] - 2'(r);
+        u4 = hist_held[3] - 2'(r);
+        u5_b1 = 1'((hist_held[4] - 2'(r)) >> 1);
+        fails[j][r] = bit0(u0) != (bit0(u2) ^ u5_b1) || u0[1] != (u2[1] ^ bit0(u4));
+      end
+      if (present[j]) begin
+        hist = {hist[FILL-2:0], quad[j]};
+      end
+      if (present_held[j]) begin
+        hist_held = {hist_held[FILL-2:0], quad_held[j]};
+      end
+      hist_after[j] = hist;
+
+      for (int r = 0; r < 4; r++) begin
+        window = load_window(hist_held, 2'(r));
+        zero_entered[j][r] = window == '0;
+        window_entered[j][r][j] = window;
+        for (int k = j + 1; k < SLOTS; k++) begin
+          upcoming = next_window(window);
+          rot_entered[j][r][k] = quad_held[k] - quad_of(upcoming[8:7]);
+          if (present_held[k]) begin
+            window = upcoming;
+          end
+          window_entered[j][r][k] = window;
+        end
+      end
+    end
+
+    window = prbs_q;
+    for (int j = 0; j < SLOTS; j++) begin
+      upcoming = next_window(window);
+      rot_held[j] = quad_held[j] - quad_of(upcoming[8:7]);
+      if (present_held[j]) begin
+        window = upcoming;
+      end
+      window_held[j] = window;
+    end
+
+    for (int k = 0; k <= SLOTS; k++) begin
+      over_held[k]  = window_errors_q + 7'(k) > 7'(err_limit_i);
+      over_fresh[k] = 7'(k) > 7'(err_limit_i);
+      wrap_held[k]  = window_count_q + 6'(k) == '1;
+    end
+  end
+
   // STATE MACHINE
   always_comb begin
-    logic [ IDX_W-1:0] first_lane;
-    logic [LANE_W-1:0] lane;
-    logic [       1:0] quad;
-    logic [       3:0] checks_min;
-    logic [       1:0] errors;
-    logic [       1:0] slips;
-    logic [       1:0] expected;
-    logic [       1:0] pilot_rot;
-    logic [ SEQ_W-1:0] back;
-    logic [       1:0] u0;
-    logic [       1:0] u1;
-    logic [       1:0] u2;
-    logic [       1:0] u3;
-    logic [       1:0] u4;
-    logic              u5_b1;
-    logic              expect0;
-    logic              expect1;
-    logic              hit;
-    logic              checked;
+    logic [        3:0] checks_min;
+    logic [        1:0] errors;
+    logic [        1:0] slips;
+    logic [        1:0] pilot_rot;
+    logic [  SEQ_W-1:0] back;
+    logic               hit;
+    logic               checked;
+    logic               over;
+    logic               entered;  // LOCK entered in this block
+    logic [COUNT_W-1:0] entry;  // pilot that entered LOCK
+    logic [        1:0] entry_rot;
+    logic               fresh;  // window restarted in this block
+    logic [COUNT_W-1:0] hits;  // pilot errors since the window restarted or the block began
+    logic [COUNT_W-1:0] steps;  // window count steps since then
+    logic [COUNT_W-1:0] last_lock;  // one past the last slot that moved the window
+    logic [COUNT_W-1:0] last_verify;  // one past the last slot shifted into the history
 
-    lane = '0;
-    quad = '0;
-    u0 = '0;
-    u1 = '0;
-    u2 = '0;
-    u3 = '0;
-    u4 = '0;
-    u5_b1 = 1'b0;
-    expect0 = 1'b0;
-    expect1 = 1'b0;
-    hit = 1'b0;
-    checked = 1'b0;
     state_d = state_q;
     off_d = off_q;
-    quad_hist_d = quad_hist_q;
     fill_d = fill_q;
     alive_d = alive_q;
     checks_d = checks_q;
     rot_d = rot_q;
-    prbs_d = prbs_q;
-    window_count_d = window_count_q;
-    window_errors_d = window_errors_q;
     err_count_d = err_count_q;
     slip_count_d = slip_count_q;
     pend_d = pend_q;
@@ -158,11 +275,21 @@ module svl_pilot_lock
     slip_back_d = '0;
     slip_lane_d = '0;
     slip_rot_d = '0;
-    expected = '0;
     pilot_rot = '0;
     back = '0;
+    hit = 1'b0;
+    checked = 1'b0;
+    over = 1'b0;
     errors = '0;
     slips = '0;
+    entered = 1'b0;
+    entry = '0;
+    entry_rot = '0;
+    fresh = 1'b0;
+    hits = '0;
+    steps = '0;
+    last_lock = '0;
+    last_verify = '0;
     checks_min = (lock_len_i > 4'(CHECKS_MIN)) ? lock_len_i : 4'(CHECKS_MIN);
 
     if (restart_i) begin
@@ -171,134 +298,133 @@ module svl_pilot_lock
       err_count_d = '0;
       slip_count_d = '0;
       pend_d = 1'b0;
-    end else if (valid_i && state_q == ST_SEARCH && found_i) begin
+    end else if (enter) begin
       state_d = ST_VERIFY;
       off_d = found_off_i;
       fill_d = '0;
       alive_d = '1;
       checks_d = '0;
     end
+    first_lane_d = POS_W'(restart_i ? first_restart : enter ? first_found : first_held);
 
-    first_lane = IDX_W'(off_d) - IDX_W'(pos_i);
-    if (IDX_W'(off_d) < IDX_W'(pos_i)) begin
-      first_lane = first_lane + IDX_W'(spacing_i);
-    end
-    first_lane_d = POS_W'(first_lane);
-
-    if (valid_i) begin
-      for (int j = 0; j < SLOTS; j++) begin
-        lane = LANE_W'(first_lane + IDX_W'(j) * IDX_W'(spacing_i));
-        quad = quad_i[off_d][j];
-        if (present_i[off_d][j]) begin
-          unique case (state_d)
-            ST_VERIFY: begin
-              checked = fill_d == 3'(FILL);
-              if (!checked) begin
-                fill_d = fill_d + 1'b1;
-              end else begin
-                for (int r = 0; r < 4; r++) begin
-                  u0 = quad - 2'(r);
-                  u2 = quad_hist_d[1] - 2'(r);
-                  u4 = quad_hist_d[3] - 2'(r);
-                  u5_b1 = 1'((quad_hist_d[4] - 2'(r)) >> 1);
-                  if (bit0(u0) != (bit0(u2) ^ u5_b1) || u0[1] != (u2[1] ^ bit0(u4))) begin
-                    alive_d[r] = 1'b0;
-                  end
-                end
-                checks_d = (checks_d == '1) ? checks_d : checks_d + 1'b1;
-              end
-              quad_hist_d = {quad_hist_d[FILL-2:0], quad};
-              if (checked) begin
-                if (alive_d == '0) begin
-                  state_d = ST_SEARCH;
-                end else if (checks_d >= checks_min && alive_d != '0
-                             && (alive_d & (alive_d - 1'b1)) == '0) begin
-                  state_d = ST_LOCK;
-                  rot_d   = '0;
-                  for (int r = 0; r < 4; r++) begin
-                    if (alive_d[r]) begin
-                      rot_d = 2'(r);
-                    end
-                  end
-                  u0 = quad_hist_d[0] - rot_d;
-                  u1 = quad_hist_d[1] - rot_d;
-                  u2 = quad_hist_d[2] - rot_d;
-                  u3 = quad_hist_d[3] - rot_d;
-                  u4 = quad_hist_d[4] - rot_d;
-                  prbs_d = {
-                    u0[1], bit0(u0), u1[1], bit0(u1), u2[1], bit0(u2), u3[1], bit0(u3), u4[1]
-                  };
-                  window_count_d = '0;
-                  window_errors_d = '0;
-                  pend_d = 1'b0;
-                  // The all-zero state is a fixed point of the PRBS and would hold lock on
-                  // a constant input, so it is rejected.
-                  if (prbs_d == '0) begin
-                    state_d = ST_SEARCH;
-                  end
-                end else if (checks_d == '1) begin
-                  state_d = ST_SEARCH;
-                end
-              end
+    for (int j = 0; j < SLOTS; j++) begin
+      if (present[j]) begin
+        unique case (state_d)
+          ST_VERIFY: begin
+            checked = fill_d == 3'(FILL);
+            if (!checked) begin
+              fill_d = fill_d + 1'b1;
+            end else begin
+              alive_d  = alive_d & ~fails[j];
+              checks_d = (checks_d == '1) ? checks_d : checks_d + 1'b1;
             end
-            ST_LOCK: begin
-              expect0 = prbs_d[5] ^ prbs_d[0];
-              expect1 = prbs_d[6] ^ prbs_d[1];
-              prbs_d = {expect1, expect0, prbs_d[8:2]};
-              expected = {expect1, expect0 ^ expect1};
-              pilot_rot = quad - expected;
-              hit = 1'b0;
-              if (pilot_rot == rot_d) begin
-                pend_d = 1'b0;
-              end else if (pend_d && pilot_rot == pend_rot_d) begin
-                // Slip confirmed: the rotation changes from the pending pilot on.
-                slips  = slips + 1'b1;
-                pend_d = 1'b0;
-                back   = seq_q - pend_seq_d;
-                if (back == '0) begin
-                  change_d = 1'b1;
-                  change_lane_d = pend_lane_d;
-                  change_rot_d = rot_d;
-                end else if (back > SEQ_W'(REACH)) begin
-                  // Pilots on the grid are never more than REACH blocks apart. The clamp only
-                  // keeps the rewrite inside the records when the pilot input is off the grid.
-                  slip_d = 1'b1;
-                  slip_back_d = SEQ_W'(REACH);
-                  slip_lane_d = '0;
-                  slip_rot_d = pilot_rot;
-                end else begin
-                  slip_d = 1'b1;
-                  slip_back_d = back;
-                  slip_lane_d = pend_lane_d;
-                  slip_rot_d = pilot_rot;
-                end
-                rot_d = pilot_rot;
-              end else begin
-                hit = 1'b1;
-                pend_d = 1'b1;
-                pend_rot_d = pilot_rot;
-                pend_seq_d = seq_q;
-                pend_lane_d = lane;
-              end
-              errors = errors + 2'(hit);
-              window_errors_d = window_errors_d + 7'(hit);
-              if (window_errors_d > 7'(err_limit_i)) begin
+            last_verify = COUNT_W'(j + 1);
+            if (checked) begin
+              if (alive_d == '0) begin
                 state_d = ST_SEARCH;
-              end else if (window_count_d == '1) begin
-                window_count_d  = '0;
-                window_errors_d = '0;
-              end else begin
-                window_count_d = window_count_d + 1'b1;
+              end else if (checks_d >= checks_min && (alive_d & (alive_d - 1'b1)) == '0) begin
+                state_d = ST_LOCK;
+                for (int r = 0; r < 4; r++) begin
+                  if (alive_d[r]) begin
+                    rot_d = 2'(r);
+                  end
+                end
+                entered = 1'b1;
+                entry = COUNT_W'(j);
+                entry_rot = rot_d;
+                last_lock = COUNT_W'(j + 1);
+                fresh = 1'b1;
+                pend_d = 1'b0;
+                // The all-zero window is a fixed point of the PRBS and would hold lock on a
+                // constant input, so it is rejected.
+                if (zero_entered[j][rot_d]) begin
+                  state_d = ST_SEARCH;
+                end
+              end else if (checks_d == '1) begin
+                state_d = ST_SEARCH;
               end
             end
-            default: ;
-          endcase
-        end
+          end
+          ST_LOCK: begin
+            pilot_rot = rot_held[j];
+            for (int i = 0; i < SLOTS; i++) begin
+              if (entered && entry == COUNT_W'(i)) begin
+                pilot_rot = rot_entered[i][entry_rot][j];
+              end
+            end
+            last_lock = COUNT_W'(j + 1);
+            hit = 1'b0;
+            if (pilot_rot == rot_d) begin
+              pend_d = 1'b0;
+            end else if (pend_d && pilot_rot == pend_rot_d) begin
+              // Slip confirmed: the rotation changes from the pending pilot on.
+              slips  = slips + 1'b1;
+              pend_d = 1'b0;
+              back   = seq_q - pend_seq_d;
+              if (back == '0) begin
+                change_d = 1'b1;
+                change_lane_d = pend_lane_d;
+                change_rot_d = rot_d;
+              end else if (back > SEQ_W'(REACH)) begin
+                // Pilots on the grid are never more than REACH blocks apart. The clamp only
+                // keeps the rewrite inside the records when the pilot input is off the grid.
+                slip_d = 1'b1;
+                slip_back_d = SEQ_W'(REACH);
+                slip_lane_d = '0;
+                slip_rot_d = pilot_rot;
+              end else begin
+                slip_d = 1'b1;
+                slip_back_d = back;
+                slip_lane_d = pend_lane_d;
+                slip_rot_d = pilot_rot;
+              end
+              rot_d = pilot_rot;
+            end else begin
+              hit = 1'b1;
+              pend_d = 1'b1;
+              pend_rot_d = pilot_rot;
+              pend_seq_d = seq_q;
+              pend_lane_d = lane[j];
+            end
+            errors = errors + 2'(hit);
+            hits   = hits + COUNT_W'(hit);
+            over   = fresh ? over_fresh[hits] : over_held[hits];
+            if (over) begin
+              state_d = ST_SEARCH;
+            end else if (!fresh && wrap_held[steps]) begin
+              fresh = 1'b1;
+              hits  = '0;
+              steps = '0;
+            end else begin
+              steps = steps + 1'b1;
+            end
+          end
+          default: ;
+        endcase
       end
     end
 
     if (state_d != ST_LOCK) begin
       pend_d = 1'b0;
+    end
+
+    // WINDOW AND HISTORY REGISTERS
+    window_count_d = fresh ? 6'(steps) : window_count_q + 6'(steps);
+    window_errors_d = fresh ? 7'(hits) : window_errors_q + 7'(hits);
+    prbs_d = prbs_q;
+    quad_hist_d = quad_hist_q;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (last_lock == COUNT_W'(k + 1)) begin
+        prbs_d = window_held[k];
+        for (int i = 0; i <= k; i++) begin
+          if (entered && entry == COUNT_W'(i)) begin
+            prbs_d = window_entered[i][entry_rot][k];
+          end
+        end
+      end
+      if (last_verify == COUNT_W'(k + 1)) begin
+        quad_hist_d = hist_after[k];
+      end
     end
 
     // The counts of the block arrive late, so they only select a sum prepared in parallel.
@@ -398,6 +524,7 @@ module svl_pilot_lock
   `SVL_ASSERT(a_fill_bound, fill_q <= 3'(FILL), clk_i, rst_ni)
   `SVL_ASSERT(a_prbs_nonzero, state_q != ST_LOCK || prbs_q != '0, clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_reach, REACH >= 1 && REACH < (1 << SEQ_W))
+  `SVL_ASSERT_INIT(a_slots, SLOTS <= 3 && SLOTS <= FILL)
   `SVL_ASSERT(a_pend_in_lock, !pend_q || state_q == ST_LOCK, clk_i, rst_ni)
   `SVL_ASSERT(a_pend_new_rotation, !pend_q || pend_rot_q != rot_q, clk_i, rst_ni)
   `SVL_ASSERT(a_slip_reach, !slip_q || (slip_back_q != '0 && slip_back_q <= SEQ_W'(REACH)), clk_i,
