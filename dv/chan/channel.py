@@ -43,6 +43,7 @@ class ChannelConfig:
     adc_rms: float = 32.0  # RMS code per lane before clipping
     first_symbol: int = 0  # stream index of the first transmitted symbol
     pol_gain: tuple = (1.0, 1.0)  # transmitted amplitude per polarization
+    differential_from: int = None  # stream index from which data symbols are differentially encoded
 
 
 @dataclass
@@ -79,10 +80,34 @@ def formats(index, mod, switch=()):
     return out
 
 
-def transmit(rng, count, mod="qpsk", spacing=64, first=0, switch=()):
+def quadrants(sym):
+    """Quadrant 0 to 3 of each symbol, counter-clockwise from the first."""
+    sr = (sym.real < 0).astype(np.int64)
+    si = (sym.imag < 0).astype(np.int64)
+    return 2 * si + (sr ^ si)
+
+
+def differential_encode(sym, pilot, index, start):
+    """Turn data symbol n from stream index start on by j^v, v the quadrant of the previous sent data symbol.
+
+    Pilots are sent unchanged and skipped. v continues from the unencoded data symbol before start, so the
+    switch needs no reference symbol.
+    """
+    data = np.flatnonzero(~pilot & (index >= start))
+    before = np.flatnonzero(~pilot & (index < start))
+    for pol in range(sym.shape[0]):
+        first_v = quadrants(sym[pol, before[-1:]]).sum() if before.size else 0
+        u = quadrants(sym[pol, data])
+        v = (first_v + np.concatenate(([0], np.cumsum(u)[:-1]))) % 4
+        sym[pol, data] = sym[pol, data] * 1j ** v
+    return sym
+
+
+def transmit(rng, count, mod="qpsk", spacing=64, first=0, switch=(), differential=None):
     """Random data with pilots at stream index n where n mod S is 0.
 
     A 16QAM pilot is its QPSK pilot on the outer corner, the 16QAM symbol of bits (b0, b1, 0, 0).
+    The bits are those of the data before any differential encoding.
     """
     index = np.arange(first, first + count)
     pilot = np.zeros(count, dtype=bool) if spacing is None else (index % spacing == 0)
@@ -101,6 +126,8 @@ def transmit(rng, count, mod="qpsk", spacing=64, first=0, switch=()):
             bits[pol, pilot, 2:] = 0
             sym[pol, pilot] = np.where(qpsk_part[pilot], map_symbols(bits[pol, pilot], "qpsk"),
                                        map_symbols(bits[pol, pilot], "16qam"))
+    if differential is not None:
+        sym = differential_encode(sym, pilot, index, differential)
     return sym, bits, pilot
 
 
@@ -262,7 +289,8 @@ def run(cfg, blocks, seed=1):
     skew = np.asarray(cfg.skew, dtype=float)
     tau = sample_times(samples, cfg)
     count = int(np.ceil(tau[-1] + lead_in(cfg) + abs(cfg.tjit_amp))) + 1
-    sym, bits, pilot = transmit(rng, count, cfg.mod, cfg.spacing, cfg.first_symbol, cfg.mod_switch)
+    sym, bits, pilot = transmit(rng, count, cfg.mod, cfg.spacing, cfg.first_symbol, cfg.mod_switch,
+                                cfg.differential_from)
     wave = field_on_grid(sym * np.asarray(cfg.pol_gain)[:, None], cfg, rng, states=bool(cfg.dgd_rate))
 
     # Lanes sampled at their own skewed times
