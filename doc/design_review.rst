@@ -138,8 +138,9 @@ the known issues.
      - Delay ceil(256/P) + 4. Latency 134 cycles small and 129 large.
      - ``make sim-top`` (latency per unit and in all against the
        LATENCY register); ``make sim-top96`` and ``make sim-top_gaps``
-       (latency across relock, mode change and reset); the slip test with an
-       idle between the confirming pilots is not built
+       (latency across relock, mode change and reset);
+       ``make sim-top_slip_idle`` (a slip at S = 192 confirmed across an EB
+       idle, corrected up to its first pilot, latency unchanged)
    * - R13
      - The frequency estimator can settle 1/(4T) off. One noisy window that
        wraps to the opposite sign drives the unwrapped estimate to the

@@ -130,6 +130,12 @@ test waits for timing lock, pilot lock on both polarizations and the
 equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
 128 cycles pass before it compares.
 
+The slip tests turn the queued ADC samples of both polarizations by a
+quarter turn from a chosen sample on, which equals a carrier phase step in the
+channel. The testbench places each step at least 16 symbols from a pilot and
+checks the output against the transmitted bits with one alignment for the
+whole window, so a lost or repeated symbol also fails.
+
 .. list-table::
    :header-rows: 1
 
@@ -227,6 +233,40 @@ equalizer in DD-LMS, read through snapshots every 128 cycles, and then lets
      - The channel exchanges X and Y (90 degree rotation), in two runs with the
        Y lanes also two symbols late or early. Transmitted X leaves in the X
        slots, and both outputs align to the same transmitted symbol.
+   * - ``sim-top_diff``
+     - ``test_top_differential``
+     - A carrier step of +90 degrees after lock with ``DIFF_EN`` 0: wrong
+       decisions only from two symbols before the step up to its first pilot,
+       every one of those wrong, and one slip and one pilot error counted per
+       input. The far end then encodes its data symbols differentially from a
+       fixed stream index, and ``DIFF_EN`` is committed on the ADC block that
+       carries the change (12 beats either side are not compared). A step of
+       -90 degrees must leave one or two consecutive wrong data symbols next
+       to the step and nothing else wrong, pilots included, and is still
+       counted as a slip.
+   * - ``sim-top_slip_qam``
+     - ``test_top_slip_16qam``
+     - The 16QAM set-up of ``test_top_16qam``, then carrier steps of +90 and
+       -90 degrees. On both polarizations all four bits are right except
+       between each step and its first pilot, ``SNAP_PILOT_SLIP`` and
+       ``SNAP_PILOT_ERR`` rise by exactly two per input, and pilot lock is
+       held.
+   * - ``sim-top_slip_idle``
+     - ``test_top_slip_across_idle``
+     - S = 192 at 500 ppm. The next EB idle is predicted from the EB fill of a
+       snapshot and the interpolator's skip blocks, and the step is placed so
+       that the two pilots that confirm the slip leave on either side of the
+       idle (checked on the beat cycles, with one more try at the next idle).
+       Wrong decisions only up to the first pilot, the same delay from the EB
+       output to the output port for every block, and ``LATENCY`` measured
+       before and after.
+   * - ``sim-top_slip_reach``, ``sim-top_slip_reach96``
+     - ``test_top_slip_reach``, ``test_top_slip_reach_large``
+     - One bring-up per build, then S = 256 and S = 232 (P = 32) or S = 256
+       and S = 200 (P = 96) in turn. The far end changes its spacing at run
+       time and the new ``SPACING`` is committed with it. One step per
+       spacing, with wrong decisions allowed only between the step and its
+       first pilot.
    * - ``sim-top_centroid``
      - ``test_top_centroid_drift``
      - The DGD between the transmitted polarizations ramps from 0 to 0.4
@@ -542,7 +582,9 @@ Design review findings
    * - R11 V&V with the estimator off
      - not yet covered at the top level
    * - R12 pilot delay and latency
-     - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``)
+     - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``),
+       ``test_top_slip_across_idle`` (a slip confirmed across an EB idle at
+       S = 192, with the latency unchanged)
    * - R13 estimator alias
      - not yet covered at the top level
    * - R14 exchanged polarizations

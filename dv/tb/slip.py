@@ -138,10 +138,10 @@ async def output_until(env, symbol, origin):
         await env.clocks(16)
 
 
-def check_slips(log, results, steps, spacing, name=""):
-    """Wrong decisions only from SLIP_EDGE symbols before each step up to its first pilot, none elsewhere.
+def check_slips(log, results, steps, spacing, name="", edge=SLIP_EDGE):
+    """Wrong decisions only from `edge` symbols before each step up to its first pilot, none elsewhere.
 
-    Every symbol from two after the step to that pilot must be wrong, which proves the step took effect
+    Every symbol from `edge` after the step to that pilot must be wrong, which proves the step took effect
     where the testbench put it.
     """
     problems = []
@@ -151,8 +151,8 @@ def check_slips(log, results, steps, spacing, name=""):
         allowed = np.zeros(0, dtype=np.int64)
         for step in steps:
             stop = first_pilot(step, spacing)
-            allowed = np.concatenate((allowed, np.arange(step - SLIP_EDGE, stop)))
-            missed = np.setdiff1d(np.arange(step + SLIP_EDGE, stop), wrong)
+            allowed = np.concatenate((allowed, np.arange(step - edge, stop)))
+            missed = np.setdiff1d(np.arange(step + edge, stop), wrong)
             if missed.size:
                 problems.append(f"{name}polarization {pol}: the step at {step} did not turn {missed[:4].tolist()}")
         outside = np.setdiff1d(wrong, allowed)
