@@ -247,10 +247,14 @@ whole window, so a lost or repeated symbol also fails.
    * - ``sim-top_slip_qam``
      - ``test_top_slip_16qam``
      - The 16QAM set-up of ``test_top_16qam``, then carrier steps of +90 and
-       -90 degrees. On both polarizations all four bits are right except
-       between each step and its first pilot, ``SNAP_PILOT_SLIP`` and
-       ``SNAP_PILOT_ERR`` rise by exactly two per input, and pilot lock is
-       held.
+       -90 degrees and a quarter turn of transmitted Y alone. All four bits
+       are right except between each step and its first pilot, on the
+       polarizations it turns. Because the steps are made at the receiver,
+       the dispersion compensation spreads them, so 12 symbols before a
+       step may be wrong as well. ``SNAP_PILOT_SLIP`` rises by two on one
+       input and three on the other (which input carries transmitted Y
+       depends on the equalizer), ``SNAP_PILOT_ERR`` by the same, and pilot
+       lock is held.
    * - ``sim-top_slip_idle``
      - ``test_top_slip_across_idle``
      - S = 192 at 500 ppm. The next EB idle is predicted from the EB fill of a

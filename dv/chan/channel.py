@@ -44,6 +44,7 @@ class ChannelConfig:
     first_symbol: int = 0  # stream index of the first transmitted symbol
     pol_gain: tuple = (1.0, 1.0)  # transmitted amplitude per polarization
     differential_from: int = None  # stream index from which data symbols are differentially encoded
+    tributary_turns: tuple = ()  # (stream index, polarization, quarter turns) of one sent tributary
 
 
 @dataclass
@@ -291,6 +292,9 @@ def run(cfg, blocks, seed=1):
     count = int(np.ceil(tau[-1] + lead_in(cfg) + abs(cfg.tjit_amp))) + 1
     sym, bits, pilot = transmit(rng, count, cfg.mod, cfg.spacing, cfg.first_symbol, cfg.mod_switch,
                                 cfg.differential_from)
+    index = np.arange(cfg.first_symbol, cfg.first_symbol + count)
+    for at, pol, turns in cfg.tributary_turns:
+        sym[pol, index >= at] *= 1j ** turns
     wave = field_on_grid(sym * np.asarray(cfg.pol_gain)[:, None], cfg, rng, states=bool(cfg.dgd_rate))
 
     # Lanes sampled at their own skewed times

@@ -142,14 +142,16 @@ def check_slips(log, results, steps, spacing, name="", edge=SLIP_EDGE):
     """Wrong decisions only from `edge` symbols before each step up to its first pilot, none elsewhere.
 
     Every symbol from `edge` after the step to that pilot must be wrong, which proves the step took effect
-    where the testbench put it.
+    where the testbench put it. A step is a stream index that turns both polarizations, or a pair of the
+    stream index and the output polarizations it turns.
     """
     problems = []
+    steps = [step if isinstance(step, tuple) else (step, (0, 1)) for step in steps]
     for pol, (_, wrong, bad_flags) in enumerate(results):
         if bad_flags.size:
             problems.append(f"{name}polarization {pol}: pilot flags wrong at stream index {bad_flags[:4].tolist()}")
         allowed = np.zeros(0, dtype=np.int64)
-        for step in steps:
+        for step in (at for at, pols in steps if pol in pols):
             stop = first_pilot(step, spacing)
             allowed = np.concatenate((allowed, np.arange(step - edge, stop)))
             missed = np.setdiff1d(np.arange(step + edge, stop), wrong)
@@ -176,11 +178,15 @@ async def pilot_counts(env):
 
 
 def count_problems(before, after, slips, name=""):
-    """Each input counts exactly `slips` slips and as many pilot errors, and pilot lock is never lost."""
+    """Each input counts exactly its slips and as many pilot errors, and pilot lock is never lost.
+
+    slips is one count for both inputs or a count per input.
+    """
+    slips = list(slips) if isinstance(slips, tuple) else [slips, slips]
     problems = []
     for field in ("slip", "err"):
         rise = [b - a for a, b in zip(before[field], after[field])]
-        if rise != [slips, slips]:
+        if rise != slips:
             problems.append(f"{name}{field} counts rose by {rise} for {slips} slips per input")
     if after["losses"] != before["losses"] or not all(after["lock"]):
         problems.append(f"{name}pilot lock lost ({before['losses']} to {after['losses']} losses)")

@@ -12,7 +12,7 @@ from tb.slip import (PILOT_DIFF_EN, SLIP_EDGE, LaneStream, Sent, beat_origin, ch
 LOCKED_BY = 1150  # cycle by which the bring-up must have locked, ahead of the far end's switch
 SWITCH_CYCLE = 1500  # ADC clock at which the far end starts differential encoding
 SKIP_BEATS = 12  # beats either side of the switch left out of the comparison
-WINDOW = 320  # symbols after a step's first pilot that are compared
+WINDOW = 320  # symbols compared beyond the confirming pilot
 
 
 def differential_burst(wrong, pilot, step):
