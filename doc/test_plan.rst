@@ -692,6 +692,46 @@ machine, so no test time is given for them.
        SNR 26 dB), seed 75 reaches DD-LMS with X at correlation 0.96 and SNR
        10.7 dB after 1,100 blocks, bit-exact with the model throughout
 
+The top-level slip tests gave these results on the small build and, for
+``sim-top_slip_reach96``, the large build. The test time is the simulator's
+own figure on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - test time, simulator of record
+     - test time, Verilator
+   * - ``sim-top_diff``
+     - pass. Off: 48 wrong symbols per polarization, all between the step
+       and its first pilot. On: one wrong data symbol per polarization, the
+       one after the step
+     - 68 s
+     - 17 s
+   * - ``sim-top_slip_qam``
+     - pass. 91 wrong symbols on X and 119 on Y, all inside the slip windows,
+       slip counts up by 2 and 3
+     - 105 s
+     - 81 s
+   * - ``sim-top_slip_idle``
+     - pass. The idle was predicted in the cycle it came, one idle between the
+       confirming pilots, 96 wrong symbols per polarization, latency 135
+       before and after
+     - 42 s
+     - 26 s
+   * - ``sim-top_slip_reach``
+     - fails (known failure). With the confirming pilot in lane 29, 35
+       symbols after the first pilot stay wrong at S = 256 and 11 at S = 232,
+       which is the rewrite reach of 192 + 29 symbols
+     - 69 s
+     - 15 s
+   * - ``sim-top_slip_reach96``
+     - fails (known failure). 128 symbols after the first pilot stay wrong at
+       S = 256 (lane 32) and 88 at S = 200 (lane 16), a reach of 96 + k
+     - 100 s
+     - not run
+
 Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
 targets, and the floating-point twin as a make target. Coverage of the RTL has
 not been measured with these tests.
