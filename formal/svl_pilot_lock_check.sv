@@ -19,6 +19,7 @@ module svl_pilot_lock_check
     input logic [    OFF_W-1:0]            found_off_i,
     input logic                            lock_o,
     input logic [    OFF_W-1:0]            off_o,
+    input logic [PILOT_MAX-1:0]            off_hot,
     input logic [          8:0]            prbs_o,
     input logic                            searching,
     input logic                            verifying,
@@ -116,6 +117,7 @@ module svl_pilot_lock_check
   logic               p_slip_reach;
   logic               p_rotation_by_slip;
   logic               p_slip_count;
+  logic               p_off_hot;
 
   assign needed = COUNT_W'(FILL) + ((lock_len_q > 4'(CHECKS_MIN)) ? COUNT_W'(lock_len_q)
       : COUNT_W'(CHECKS_MIN));
@@ -136,6 +138,7 @@ module svl_pilot_lock_check
   assign p_slip_pending = !(updated && slip_o) || (pend_q && lock_q);
   assign p_slip_reach = !slip_o || (slip_back_o != '0 && slip_back_o <= SEQ_W'(REACH));
   assign p_rotation_by_slip = !(updated && lock_q && lock_o && rot_o != rot_q) || slip_o || change_o;
+  assign p_off_hot = off_hot == PILOT_MAX'(1) << off_o;
   assign p_slip_count = !updated ||
       slip_count_o == ((slip_total > 18'hFFFF) ? 16'hFFFF : 16'(slip_total));
 
@@ -154,6 +157,7 @@ module svl_pilot_lock_check
       f_slip_reach : assert (p_slip_reach);
       f_rotation_by_slip : assert (p_rotation_by_slip);
       f_slip_count : assert (p_slip_count);
+      f_off_hot : assert (p_off_hot);
       f_lock : cover (rise);
       f_slip : cover (updated && slip_o && lock_o);
     end
@@ -171,6 +175,7 @@ module svl_pilot_lock_check
   `SVL_ASSERT(c_slip_reach, p_slip_reach, clk_i, rst_ni)
   `SVL_ASSERT(c_rotation_by_slip, p_rotation_by_slip, clk_i, rst_ni)
   `SVL_ASSERT(c_slip_count, p_slip_count, clk_i, rst_ni)
+  `SVL_ASSERT(c_off_hot, p_off_hot, clk_i, rst_ni)
   `SVL_COVER(c_lock, rise, clk_i, rst_ni)
   `SVL_COVER(c_slip, updated && slip_o && lock_o, clk_i, rst_ni)
 `endif
@@ -190,6 +195,7 @@ bind svl_pilot_lock svl_pilot_lock_check #(
     .found_off_i (found_off_i),
     .lock_o      (lock_o),
     .off_o       (off_o),
+    .off_hot     (off_hot_q),
     .prbs_o      (prbs_o),
     .searching   (state_q == ST_SEARCH),
     .verifying   (state_q == ST_VERIFY),

@@ -53,6 +53,7 @@ module svl_pilot_lock
 
   state_e state_d, state_q;
   logic [OFF_W-1:0] off_d, off_q;
+  logic [PILOT_MAX-1:0] off_hot_d, off_hot_q;  // off_q one-hot
   logic [FILL-1:0][1:0] quad_hist_d, quad_hist_q;
   logic [2:0] fill_d, fill_q;
   logic [3:0] alive_d, alive_q;
@@ -133,9 +134,14 @@ module svl_pilot_lock
     first_restart = lane_of('0, pos_i, spacing_i);
     first = enter ? first_found : first_held;
     for (int j = 0; j < SLOTS; j++) begin
-      quad_held[j] = quad_i[off_q][j];
+      quad_held[j] = '0;
+      present_held[j] = 1'b0;
+      for (int o = 0; o < PILOT_MAX; o++) begin
+        quad_held[j] = quad_held[j] | (quad_i[o][j] & {2{off_hot_q[o]}});
+        present_held[j] = present_held[j] | (present_i[o][j] & off_hot_q[o]);
+      end
+      present_held[j] = valid_i && present_held[j];
       quad[j] = enter ? quad_i[found_off_i][j] : quad_held[j];
-      present_held[j] = valid_i && present_i[off_q][j];
       present[j] = enter ? valid_i && present_i[found_off_i][j] : present_held[j];
       lane[j] = LANE_W'(first + IDX_W'(j) * IDX_W'(spacing_i));
     end
@@ -174,6 +180,8 @@ module svl_pilot_lock
   logic [  SLOTS:0]                           over_held;  // window_errors_q + k above the limit
   logic [  SLOTS:0]                           over_fresh;  // k above the limit
   logic [  SLOTS:0]                           wrap_held;  // window_count_q + k is the last of 64
+  logic [  SLOTS:0][     5:0]                 count_plus;  // window_count_q + k
+  logic [  SLOTS:0][     6:0]                 errors_plus;  // window_errors_q + k
 
   always_comb begin
     logic [FILL-1:0][1:0] hist;
@@ -231,9 +239,11 @@ module svl_pilot_lock
     end
 
     for (int k = 0; k <= SLOTS; k++) begin
-      over_held[k]  = window_errors_q + 7'(k) > 7'(err_limit_i);
-      over_fresh[k] = 7'(k) > 7'(err_limit_i);
-      wrap_held[k]  = window_count_q + 6'(k) == '1;
+      over_held[k]   = window_errors_q + 7'(k) > 7'(err_limit_i);
+      over_fresh[k]  = 7'(k) > 7'(err_limit_i);
+      count_plus[k]  = window_count_q + 6'(k);
+      errors_plus[k] = window_errors_q + 7'(k);
+      wrap_held[k]   = count_plus[k] == '1;
     end
   end
 
@@ -253,11 +263,10 @@ module svl_pilot_lock
     logic               fresh;  // window restarted in this block
     logic [COUNT_W-1:0] hits;  // pilot errors since the window restarted or the block began
     logic [COUNT_W-1:0] steps;  // window count steps since then
-    logic [COUNT_W-1:0] last_lock;  // one past the last slot that moved the window
-    logic [COUNT_W-1:0] last_verify;  // one past the last slot shifted into the history
 
     state_d = state_q;
     off_d = off_q;
+    off_hot_d = off_hot_q;
     fill_d = fill_q;
     alive_d = alive_q;
     checks_d = checks_q;
@@ -288,19 +297,19 @@ module svl_pilot_lock
     fresh = 1'b0;
     hits = '0;
     steps = '0;
-    last_lock = '0;
-    last_verify = '0;
     checks_min = (lock_len_i > 4'(CHECKS_MIN)) ? lock_len_i : 4'(CHECKS_MIN);
 
     if (restart_i) begin
       state_d = ST_SEARCH;
       off_d = '0;
+      off_hot_d = PILOT_MAX'(1);
       err_count_d = '0;
       slip_count_d = '0;
       pend_d = 1'b0;
     end else if (enter) begin
       state_d = ST_VERIFY;
       off_d = found_off_i;
+      off_hot_d = PILOT_MAX'(1) << found_off_i;
       fill_d = '0;
       alive_d = '1;
       checks_d = '0;
@@ -318,7 +327,6 @@ module svl_pilot_lock
               alive_d  = alive_d & ~fails[j];
               checks_d = (checks_d == '1) ? checks_d : checks_d + 1'b1;
             end
-            last_verify = COUNT_W'(j + 1);
             if (checked) begin
               if (alive_d == '0) begin
                 state_d = ST_SEARCH;
@@ -332,7 +340,6 @@ module svl_pilot_lock
                 entered = 1'b1;
                 entry = COUNT_W'(j);
                 entry_rot = rot_d;
-                last_lock = COUNT_W'(j + 1);
                 fresh = 1'b1;
                 pend_d = 1'b0;
                 // The all-zero window is a fixed point of the PRBS and would hold lock on a
@@ -352,7 +359,6 @@ module svl_pilot_lock
                 pilot_rot = rot_entered[i][entry_rot][j];
               end
             end
-            last_lock = COUNT_W'(j + 1);
             hit = 1'b0;
             if (pilot_rot == rot_d) begin
               pend_d = 1'b0;
@@ -409,23 +415,17 @@ module svl_pilot_lock
     end
 
     // WINDOW AND HISTORY REGISTERS
-    window_count_d = fresh ? 6'(steps) : window_count_q + 6'(steps);
-    window_errors_d = fresh ? 7'(hits) : window_errors_q + 7'(hits);
-    prbs_d = prbs_q;
-    quad_hist_d = quad_hist_q;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (last_lock == COUNT_W'(k + 1)) begin
-        prbs_d = window_held[k];
-        for (int i = 0; i <= k; i++) begin
-          if (entered && entry == COUNT_W'(i)) begin
-            prbs_d = window_entered[i][entry_rot][k];
-          end
-        end
-      end
-      if (last_verify == COUNT_W'(k + 1)) begin
-        quad_hist_d = hist_after[k];
+    // The window and the history are read only in LOCK and VERIFY, so both simply take every
+    // pilot of the block. What they hold after a drop to SEARCH is never used.
+    window_count_d = fresh ? 6'(steps) : count_plus[steps];
+    window_errors_d = fresh ? 7'(hits) : errors_plus[hits];
+    prbs_d = window_held[SLOTS-1];
+    for (int i = 0; i < SLOTS; i++) begin
+      if (entered && entry == COUNT_W'(i)) begin
+        prbs_d = window_entered[i][entry_rot][SLOTS-1];
       end
     end
+    quad_hist_d = hist_after[SLOTS-1];
 
     // The counts of the block arrive late, so they only select a sum prepared in parallel.
     if (!restart_i) begin
@@ -438,6 +438,7 @@ module svl_pilot_lock
     if (!rst_ni) begin
       state_q <= ST_SEARCH;
       off_q <= '0;
+      off_hot_q <= PILOT_MAX'(1);
       fill_q <= '0;
       alive_q <= '0;
       checks_q <= '0;
@@ -461,6 +462,7 @@ module svl_pilot_lock
     end else if (valid_i || restart_i) begin
       state_q <= state_d;
       off_q <= off_d;
+      off_hot_q <= off_hot_d;
       fill_q <= fill_d;
       alive_q <= alive_d;
       checks_q <= checks_d;
@@ -516,6 +518,7 @@ module svl_pilot_lock
   assign slip_lane_o = slip_lane_q;
   assign slip_rot_o = slip_rot_q;
 
+  `SVL_ASSERT(a_off_hot, off_hot_q == PILOT_MAX'(1) << off_q, clk_i, rst_ni)
   `SVL_ASSERT(a_state_known, state_q inside {ST_SEARCH, ST_VERIFY, ST_LOCK}, clk_i, rst_ni)
   `SVL_ASSERT(a_off_in_grid, state_q == ST_SEARCH || POS_W'(off_q) < spacing_i || restart_i, clk_i,
               rst_ni)
