@@ -139,7 +139,7 @@ the known issues.
      - ``make sim-top`` (latency per unit and in all against the
        LATENCY register); ``make sim-top96`` and ``make sim-top_gaps``
        (latency across relock, mode change and reset);
-       ``make sim-top_slip_idle`` (a slip at S = 192 confirmed across an EB
+       ``make sim-top_slip_idle`` (a slip at S = 256 confirmed across an EB
        idle, corrected up to its first pilot, latency unchanged)
    * - R13
      - The frequency estimator can settle 1/(4T) off. One noisy window that

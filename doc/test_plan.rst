@@ -257,7 +257,7 @@ whole window, so a lost or repeated symbol also fails.
        lock is held.
    * - ``sim-top_slip_idle``
      - ``test_top_slip_across_idle``
-     - S = 192 at 500 ppm. The next EB idle is predicted from the EB fill of a
+     - S = 256 at 500 ppm. The next EB idle is predicted from the EB fill of a
        snapshot and the interpolator's skip blocks, and the step is placed so
        that the two pilots that confirm the slip leave on either side of the
        idle (checked on the beat cycles, with one more try at the next idle).
@@ -588,7 +588,7 @@ Design review findings
    * - R12 pilot delay and latency
      - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``),
        ``test_top_slip_across_idle`` (a slip confirmed across an EB idle at
-       S = 192, with the latency unchanged)
+       S = 256, with the latency unchanged)
    * - R13 estimator alias
      - not yet covered at the top level
    * - R14 exchanged polarizations

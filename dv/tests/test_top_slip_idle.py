@@ -7,7 +7,7 @@ from tb.slip import (LaneStream, Sent, beat_origin, check_slips, compare, count_
                      pilot_counts)
 from test_top_gaps import CycleProbe
 
-SPACING = 192  # the longest spacing whose slip the record delay reaches with an idle between the pilots
+SPACING = 256  # the longest spacing, whose slip needs every held record with the idle among them
 WINDOW = 256  # symbols compared after the confirming pilot
 IDLE_LEAD = (90, 140)  # cycles from the decision to the idle: the step must still be ahead at the ADC
 TRIES = 2
@@ -54,7 +54,7 @@ def skip_cycles(probe):
 
 @cocotb.test()
 async def test_top_slip_across_idle(dut):
-    """A carrier step whose confirming pilots have an EB idle between them, at S = 192 and 500 ppm: wrong
+    """A carrier step whose confirming pilots have an EB idle between them, at S = 256 and 500 ppm: wrong
     decisions only between the step and its first pilot, the latency of every block unchanged."""
     log = dut._log
     p = top_p(dut)
