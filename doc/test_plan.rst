@@ -693,8 +693,9 @@ machine, so no test time is given for them.
        10.7 dB after 1,100 blocks, bit-exact with the model throughout
 
 The top-level slip tests gave these results on the small build and, for
-``sim-top_slip_reach96``, the large build. The test time is the simulator's
-own figure on a loaded machine.
+``sim-top_slip_reach96``, the large build, with the pilot delay of
+ceil(256/P) + 6. The test time is the simulator's own figure on a loaded
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -707,30 +708,37 @@ own figure on a loaded machine.
      - pass. Off: 48 wrong symbols per polarization, all between the step
        and its first pilot. On: one wrong data symbol per polarization, the
        one after the step
-     - 68 s
-     - 17 s
+     - 60 s
+     - 27 s
    * - ``sim-top_slip_qam``
-     - pass. 91 wrong symbols on X and 119 on Y, all inside the slip windows,
+     - pass. 92 wrong symbols on X and 119 on Y, all inside the slip windows,
        slip counts up by 2 and 3
-     - 105 s
-     - 81 s
+     - 66 s
+     - 48 s
    * - ``sim-top_slip_idle``
-     - pass. The idle was predicted in the cycle it came, one idle between the
-       confirming pilots, 96 wrong symbols per polarization, latency 135
-       before and after
+     - pass. The idle came in the predicted cycle, one idle between the
+       confirming pilots (8 blocks apart), 128 wrong symbols per
+       polarization, latency 137 before and after
+     - 65 s
      - 42 s
-     - 26 s
    * - ``sim-top_slip_reach``
-     - fails (known failure). With the confirming pilot in lane 29, 35
-       symbols after the first pilot stay wrong at S = 256 and 11 at S = 232,
-       which is the rewrite reach of 192 + 29 symbols
-     - 69 s
-     - 15 s
+     - pass. 177 (S = 256) and 208 (S = 232) wrong symbols per polarization,
+       all between the step and its first pilot, the confirming pilot in
+       lane 29
+     - 28 s
+     - 37 s
    * - ``sim-top_slip_reach96``
-     - fails (known failure). 128 symbols after the first pilot stay wrong at
-       S = 256 (lane 32) and 88 at S = 200 (lane 16), a reach of 96 + k
-     - 100 s
-     - not run
+     - pass. 240 (S = 256) and 122 (S = 200) wrong symbols per polarization,
+       all between the step and its first pilot
+     - 143 s
+     - 30 s
+
+With the earlier pilot delay of ceil(256/P) + 4 the reach tests failed as
+the specification of that delay predicted. At P = 32, 35 symbols after the
+first pilot stayed wrong at S = 256 and 11 at S = 232, a rewrite reach of
+192 + 29 symbols, and at P = 96, 128 (S = 256) and 88 (S = 200), a reach of
+96 + k. At that delay ``sim-top_slip_idle`` passed at S = 192, the longest
+spacing it reached.
 
 Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
 targets, and the floating-point twin as a make target. Coverage of the RTL has
