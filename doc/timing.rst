@@ -189,8 +189,10 @@ Units at P = 32
 
 Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
-same source (``3be2be2``). A run writes its own netlist, so the figures hold
-for that run only.
+same source (``3be2be2``), except ``svl_pilot``, which was run again at
+``8b67b09`` after its delay line grew by two cycles and its lock state machine
+was restructured. A run writes its own netlist, so the figures hold for that
+run only.
 
 .. list-table::
    :header-rows: 1
@@ -250,10 +252,10 @@ for that run only.
      - ``g_pol[1].u_dpll.phase_o[458]`` to ``g_pol[1].u_rotate.rot_prod_q[2936]``
      - ``make synth-unit UNIT=svl_cpr P=32``
    * - ``svl_pilot``
-     - 94,155 (32,868)
-     - +346 ps
-     - +331 ps
-     - ``g_pol[1].u_search.pair_run_q[202]`` to ``g_pol[1].u_search.found_o``
+     - 101,362 (36,868)
+     - +308 ps
+     - +419 ps
+     - ``g_pol[1].u_search.pair_run_q[207]`` to ``g_pol[1].u_search.found_o``
      - ``make synth-unit UNIT=svl_pilot P=32``
    * - ``svl_demap``
      - 183,415 (18,657), 35 macros
@@ -280,7 +282,7 @@ for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,435,625 cells, 1,091,409 of them
+The units and the glue add up to 7,442,832 cells, 1,095,409 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
@@ -319,25 +321,43 @@ Pilot and demapper at P = 96
    * - ``svl_pilot``
      - 96
      - SS, RVT
-     - 196,429 (47,059)
-     - -171 ps
-     - +38 ps
-     - ``g_pol[1].u_lock.state_q[0]`` to ``g_pol[1].u_lock.window_count_q[2]``
+     - 239,623 (63,736)
+     - +70 ps
+     - +63 ps
+     - ``g_pol[1].u_search.found_off_o[0]`` to ``g_pol[1].u_lock.window_count_q[5]``
      - ``make synth-unit UNIT=svl_pilot P=96``
    * - ``svl_demap``
      - 96
      - SS, RVT
-     - 552,551 (53,595)
-     - -96 ps
-     - +23 ps
-     - ``g_noise[1].u_noise.sig_part_q[30]`` to ``g_noise[1].u_noise.sig_mean_q[23]``
+     - 545,687 (53,595)
+     - +33 ps
+     - +43 ps
+     - ``g_noise[1].u_noise.noise_q[1]`` to ``g_noise[1].u_noise.noise_q[30]``
      - ``make synth-unit UNIT=svl_demap P=96``
 
-Both miss. The pilot lock state machine handles up to three pilots of a block
-in one cycle at P = 96, each behind the lane arithmetic and a 96-way select.
-In the demapper the
-noise and signal means are scaled by 683/65536 at P = 96, and the product ends
-in a carry chain of about 40 bits.
+Both meet the clock. The pilot figure is from ``8b67b09`` and the demapper
+figure from ``784763d``.
+
+The lock state machine of ``svl_pilot`` handles up to three pilots of a block
+in one cycle at P = 96. It missed by 171 ps while each pilot sat behind the
+256-way select of the offset, the lane arithmetic and the updates of the
+pilots before it. Two changes in ``svl_pilot_lock`` close it:
+
+- Everything the pilots need from their data is formed ahead of the walk over
+  the pilots, for every way the block can go: the derotation checks, the
+  expected quadrants for a block that stays in LOCK or enters it at any slot
+  and rotation, the loaded windows and the compares of the error window. The
+  walk itself then only steers small flags. With this alone the run gave
+  -236 ps, because the offset decode (a fan-out of 128 on one net) now led
+  into every precomputed term (``off_q[6]`` to ``prbs_q[5]``).
+- The held offset is also kept one-hot, so the pilots at that offset come from
+  an AND-OR tree. This gave the figure in the table.
+
+In ``svl_demap_noise`` the block mean ``((sum >> 5) * 683) >> 11`` is now one
+sum of shifted part terms, with the carry of the dropped low bits, instead of
+an adder in front of the constant product. The result is unchanged bit for
+bit, and the mean stage now has 92 ps to spare. The worst path moved to the
+leaky average.
 
 Not run
 -------
