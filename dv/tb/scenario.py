@@ -232,6 +232,12 @@ def check_unit_delays(p, delays):
 
 async def measure_latency(env, epochs, log):
     """Commit without a change and measure the epoch's way through the chain."""
+    # A commit returns once its epoch reaches the demapper, and its first beat can leave a few
+    # cycles later. Wait for that beat, so a commit just before this one is not counted here.
+    for _ in range(64):
+        if len(epochs.changes["out"]) >= len(epochs.changes["pilot"]):
+            break
+        await env.clocks(1)
     before = {name: len(v) for name, v in epochs.changes.items()}
     await env.commit()
     await env.clocks(8)
