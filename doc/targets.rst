@@ -355,18 +355,18 @@ with the configuration epoch as described in the test plan.
      - measured after
      - make target
    * - small, P = 32
-     - 135
-     - 135
+     - 137
+     - 137
      - lock, a switch to 16QAM, a commit with bank swap on an EB idle, a reset
        with the dispersion set in use, a loss of signal
      - ``make sim-top_gaps``, ``make sim-top_frontend``
    * - large, P = 96
-     - 130
-     - 130
+     - 132
+     - 132
      - lock, a relock, a switch to 16QAM, a reset
      - ``make sim-top96``
 
 Every unit's passage equals its budget in both builds (FE 10, CD 40,
-interpolator 10, EB 2 plus residency, EQ 10, FOE 8, CPR 37, pilot 12 or 7,
+interpolator 10, EB 2 plus residency, EQ 10, FOE 8, CPR 37, pilot 14 or 9,
 demapper 6). The large build stays below the 200-cycle limit. The relock in
 the small build is covered by ``make sim-top_reset``.

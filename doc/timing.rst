@@ -191,7 +191,8 @@ Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
 same source (``3be2be2``), except ``svl_pilot``, which was run again at
 ``8b67b09`` after its delay line grew by two cycles and its lock state machine
-was restructured. A run writes its own netlist, so the figures hold for that
+was restructured, and ``svl_demap``, run again at ``e303ac5`` after the
+change of its block mean. A run writes its own netlist, so the figures hold for that
 run only.
 
 .. list-table::
@@ -258,10 +259,10 @@ run only.
      - ``g_pol[1].u_search.pair_run_q[207]`` to ``g_pol[1].u_search.found_o``
      - ``make synth-unit UNIT=svl_pilot P=32``
    * - ``svl_demap``
-     - 183,415 (18,657), 35 macros
-     - +81 ps
-     - +11 ps
-     - ``g_noise[0].u_noise.noise_q[1]`` to ``g_noise[0].u_noise.noise_q[30]``
+     - 183,478 (18,657), 35 macros
+     - +84 ps
+     - +7 ps
+     - ``g_noise[1].u_noise.noise_q[1]`` to ``g_noise[1].u_noise.noise_q[30]``
      - ``make synth-unit UNIT=svl_demap P=32``
    * - ``svl_regs``
      - 3,711 (962)
@@ -282,7 +283,7 @@ run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,442,832 cells, 1,095,409 of them
+The units and the glue add up to 7,442,895 cells, 1,095,409 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
