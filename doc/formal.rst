@@ -165,6 +165,9 @@ VERIFY.
      - the PRBS window is never all-zero while locked
    * - ``count_match``, ``fill_first``
      - induction lemmas relating the count to the unit's fill and check counters
+   * - ``off_hot``
+     - induction lemma: the one-hot copy of the offset that selects the pilots
+       equals the offset
    * - ``lock`` (cover)
      - lock is taken
 
