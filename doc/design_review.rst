@@ -135,12 +135,16 @@ the known issues.
      - A pilot delay of ceil(256/P) + 3 leaves no cycle for an idle between
        pilots, and the latency table disagreed with the formula by one.
      - medium
-     - Delay ceil(256/P) + 4. Latency 134 cycles small and 129 large.
+     - Delay ceil(256/P) + 4, since raised to ceil(256/P) + 6 so that a
+       slip reaches back a full pilot period at every spacing. Latency 137
+       cycles small and 132 large.
      - ``make sim-top`` (latency per unit and in all against the
        LATENCY register); ``make sim-top96`` and ``make sim-top_gaps``
        (latency across relock, mode change and reset);
        ``make sim-top_slip_idle`` (a slip at S = 192 confirmed across an EB
-       idle, corrected up to its first pilot, latency unchanged)
+       idle, corrected up to its first pilot, latency unchanged);
+       ``make sim-top_slip_reach`` and ``make sim-top_slip_reach96`` (S = 256
+       and a spacing not a multiple of P)
    * - R13
      - The frequency estimator can settle 1/(4T) off. One noisy window that
        wraps to the opposite sign drives the unwrapped estimate to the
