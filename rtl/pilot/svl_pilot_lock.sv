@@ -105,7 +105,8 @@ module svl_pilot_lock
 
   // PILOTS AT THE OFFSET
   // The offset moves only on entry to VERIFY, so the pilots and lanes are taken at the held and
-  // at the found offset in parallel, and the late entry decision only picks one of them.
+  // at the found offset in parallel, and the late entry decision only picks one of them. The
+  // held offset is also kept one-hot, because a decode of off_q in this path misses the clock.
   logic                         enter;
   logic [SLOTS-1:0][       1:0] quad_held;
   logic [SLOTS-1:0][       1:0] quad;
@@ -415,8 +416,8 @@ module svl_pilot_lock
     end
 
     // WINDOW AND HISTORY REGISTERS
-    // The window and the history are read only in LOCK and VERIFY, so both simply take every
-    // pilot of the block. What they hold after a drop to SEARCH is never used.
+    // The window is read only in LOCK and the history only in VERIFY, so both take every pilot
+    // of the block. What they hold after the block leaves that state is never used.
     window_count_d = fresh ? 6'(steps) : count_plus[steps];
     window_errors_d = fresh ? 7'(hits) : errors_plus[hits];
     prbs_d = window_held[SLOTS-1];
