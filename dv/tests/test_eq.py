@@ -361,17 +361,21 @@ def replay(stream, driven, total):
     return out, model
 
 
-async def converge(dut, p, seed, blocks=1100):
-    """One closed-loop run on the RTL, bit-true against the model and checked on the symbols."""
-    mu = (11, 12) if p == 32 else (12, 13)
+def loop_settings(p):
+    # Every update sums the errors of P symbols, so the large build steps two bits finer. At one
+    # bit finer the X-only CMA rings through the 16-update gradient delay.
+    mu = (11, 12) if p == 32 else (13, 14)
     lengths = (40, 60) if p == 32 else (20, 30)
+    return dict(mu_cma_shift=mu[0], mu_dd_shift=mu[1], cma_x_updates=lengths[0], cma_xy_updates=lengths[1])
+
+
+async def converge(dut, p, seed, blocks=1100, settings=None, theta=None):
+    """One closed-loop run on the RTL, bit-true against the model and checked on the symbols."""
     rng = np.random.default_rng(seed)
     valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 8, p)
     valid[:2] = False
-    channel = Channel(rng, p, blocks, valid)
-    records, driven = await closed_loop(dut, channel, dict(mu_cma_shift=mu[0], mu_dd_shift=mu[1],
-                                                           cma_x_updates=lengths[0],
-                                                           cma_xy_updates=lengths[1]))
+    channel = Channel(rng, p, blocks, valid, theta=theta)
+    records, driven = await closed_loop(dut, channel, settings or loop_settings(p))
     stream = channel.stream
     expected, model = replay(stream, driven, len(records) - eq.LAT)
     for t, want in enumerate(expected):

@@ -1,13 +1,18 @@
 import cocotb
+import numpy as np
 
-from test_eq import build_p, converge
+from test_eq import build_p, converge, loop_settings
 
-SEEDS = (73, 74, 75, 76, 77)
+# Rotation of each seed in degrees, fixed so that the run length does not change the mix
+ROTATIONS = {73: 1.62, 74: 87.98, 75: 55.03, 76: 63.93, 77: 47.13}
+BLOCKS = 2000
 
 
 @cocotb.test()
 async def test_convergence_seeds(dut):
-    """Closed-loop convergence on five seeds, each bit-true against the model."""
+    """Closed-loop convergence on five seeds with the start-up supervision on, each bit-true against the model."""
     p = build_p(dut)
-    for seed in SEEDS:
-        await converge(dut, p, seed)
+    settings = dict(loop_settings(p), cma_x_updates=60, cma_xy_updates=60, conv_thresh=4096, conv_count=8,
+                    corr_thresh=32768)
+    for seed, degrees in ROTATIONS.items():
+        await converge(dut, p, seed, blocks=BLOCKS, settings=settings, theta=np.radians(degrees))
