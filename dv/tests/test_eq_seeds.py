@@ -16,3 +16,13 @@ async def test_convergence_seeds(dut):
                     corr_thresh=32768)
     for seed, degrees in ROTATIONS.items():
         await converge(dut, p, seed, blocks=BLOCKS, settings=settings, theta=np.radians(degrees))
+
+
+@cocotb.test()
+async def test_convergence_reset_steps(dut):
+    """The same five seeds with every equalizer field at its register reset value."""
+    p = build_p(dut)
+    settings = dict(mu_cma_shift=12, mu_dd_shift=12, mu_rde_shift=13, cma_x_updates=256, cma_xy_updates=256,
+                    rde_updates=256, conv_thresh=4096, conv_count=8, corr_thresh=32768)
+    for seed, degrees in ROTATIONS.items():
+        await converge(dut, p, seed, blocks=2 * BLOCKS, settings=settings, theta=np.radians(degrees))
