@@ -611,3 +611,28 @@ thresholds). All 20 seeds (200 to 219) recover both polarizations, each on its
 own output, with a correlation of 0.998 or more. Every seed leaves the saddle
 through an X restart, 16 after one and 4 after two. The RTL runs seeds 200,
 208 and 212 bit-exact with the model.
+
+``make sim-eq96_seeds`` runs seeds 73 to 77 on the large build, bit-exact with
+the model, with rotations of 1.6, 88.0, 55.0, 63.9 and 47.1 degrees. The
+large build needs finer steps than the small one, because every update sums
+the errors of P symbols while the gradient delay stays at 16 updates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - settings
+     - result
+   * - ``test_convergence_seeds``
+     - 2000 blocks, shifts 13 (CMA) and 14 (DD), 60 updates per CMA phase,
+       reset thresholds
+     - all five pass, SNR 24.6 dB or more, dispersion 0.0067 or less, seed 75
+       after one X restart and seed 77 after two
+   * - ``test_convergence_reset_steps``
+     - 4000 blocks, every field at its reset value
+     - fails: seed 73 ends with both outputs on one polarization (X SNR
+       10.7 dB, dispersion 0.37)
+
+At the reset shift of 12 the X-only and joint CMA ring through the gradient
+delay at P = 96, so the large build is run with ``mu_cma_shift`` of 13 or 14.
+``make sim-verilator-eq96_seeds`` gives the same results.
