@@ -462,7 +462,8 @@ estimator on, V&V off and the DPLL on.
      - ACQ_EN 1, ACQ_LOG2 7 (small) or 6 (large), KP_SHIFT 8 (small) or 11 (large), KI_SHIFT 7 (small) or 10
        (large), LOCK_WIN_LOG2 7 (small) or 5 (large)
    * - EQ_CTRL
-     - FREEZE 0, DD_EN 1, MU_CMA_SHIFT 12, MU_DD_SHIFT 12, MU_RDE_SHIFT 13
+     - FREEZE 0, DD_EN 1, MU_CMA_SHIFT 12 (small) or 13 (large), MU_DD_SHIFT 12 (small) or 13 (large),
+       MU_RDE_SHIFT 13 (small) or 14 (large)
    * - EQ_CMA_LEN
      - X-only 256, joint 256
    * - FOE_CTRL

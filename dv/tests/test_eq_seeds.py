@@ -1,6 +1,7 @@
 import cocotb
 import numpy as np
 
+from tb import regs
 from test_eq import build_p, converge, loop_settings
 
 # Rotation of each seed in degrees, fixed so that the run length does not change the mix
@@ -22,7 +23,9 @@ async def test_convergence_seeds(dut):
 async def test_convergence_reset_steps(dut):
     """The same five seeds with every equalizer field at its register reset value."""
     p = build_p(dut)
-    settings = dict(mu_cma_shift=12, mu_dd_shift=12, mu_rde_shift=13, cma_x_updates=256, cma_xy_updates=256,
-                    rde_updates=256, conv_thresh=4096, conv_count=8, corr_thresh=32768)
+    eq_ctrl = regs.reset_values(p)[0][regs.EQ_CTRL][0]
+    settings = dict(mu_cma_shift=eq_ctrl >> 8 & 0x1F, mu_dd_shift=eq_ctrl >> 16 & 0x1F, mu_rde_shift=eq_ctrl >> 24 & 0x1F,
+                    cma_x_updates=256, cma_xy_updates=256, rde_updates=256, conv_thresh=4096, conv_count=8,
+                    corr_thresh=32768)
     for seed, degrees in ROTATIONS.items():
         await converge(dut, p, seed, blocks=2 * BLOCKS, settings=settings, theta=np.radians(degrees))

@@ -15,13 +15,9 @@ FOE_CTRL = {MOD_QPSK: regs.fields(en=(1, 0), win=(4, 8), avg=(3, 16)),
             MOD_16QAM: regs.fields(en=(1, 0), win=(6, 8), avg=(5, 16))}  # 16QAM needs the smoother estimate
 QAM16_FOE = FOE_CTRL[MOD_16QAM]
 
-# An update sums the errors of P symbols, so at P = 96 the 16QAM steps are one shift finer than the reset values.
-EQ_RESET = regs.fields(dd_en=(1, 1), mu_cma=(12, 8), mu_dd=(12, 16), mu_rde=(13, 24))
-EQ_LARGE_16QAM = regs.fields(dd_en=(1, 1), mu_cma=(13, 8), mu_dd=(13, 16), mu_rde=(14, 24))
-
-
-def eq_ctrl(p, mod):
-    return EQ_LARGE_16QAM if p == 96 and mod == MOD_16QAM else EQ_RESET
+def eq_ctrl(p):
+    # The reset steps are one shift finer at P = 96, because an update sums the errors of P symbols.
+    return regs.reset_values(p)[0][regs.EQ_CTRL][0]
 
 
 @dataclass
@@ -56,7 +52,7 @@ async def configure(env, s):
     """Format and start-up settings, then the CD set, the commit and the relock; returns the commit cycle."""
     mod = MOD_QPSK if s.mod == "qpsk" else MOD_16QAM
     await env.write(regs.MODE, mod)
-    await env.write(regs.EQ_CTRL, eq_ctrl(env.p, mod))
+    await env.write(regs.EQ_CTRL, eq_ctrl(env.p))
     await env.write(regs.EQ_RDE_LEN, s.rde)
     if s.mod != "qpsk":
         await env.write(regs.EQ_CONV, 0)  # fixed-length X-only phase
@@ -189,7 +185,7 @@ async def run_mode_switch(dut):
         # ADC block whose first sample lies at the change, then the commit on that block
         target = int(np.searchsorted(chan_out.tau[::2 * p], change))
         assert env.block_index < target, "the stream passed the format change before the commit"
-        await env.write(regs.EQ_CTRL, eq_ctrl(p, mod))
+        await env.write(regs.EQ_CTRL, eq_ctrl(p))
         while env.block_index < target - 2:
             await env.clocks(1)
         await env.write(regs.MODE, mod)

@@ -48,6 +48,10 @@ module svl_regs
   localparam logic [3:0] KP_RESET = (P == 32) ? 4'd5 : 4'd6;
   localparam logic [4:0] TL_KP_RESET = (P == 32) ? 5'd8 : 5'd11;
   localparam logic [4:0] TL_KI_RESET = (P == 32) ? 5'd7 : 5'd10;
+  // An equalizer update sums the errors of P symbols, so the large build steps finer.
+  localparam logic [4:0] MU_CMA_RESET = (P == 32) ? 5'd12 : 5'd13;
+  localparam logic [4:0] MU_DD_RESET = (P == 32) ? 5'd12 : 5'd13;
+  localparam logic [4:0] MU_RDE_RESET = (P == 32) ? 5'd13 : 5'd14;
 
   // ADDRESS MAP
   localparam int unsigned WordW = APB_AW - 2;
@@ -124,11 +128,11 @@ module svl_regs
     cfg.tl.cent_shift = 5'd5;
     cfg.tl.cent_dead = 8'd128;
     cfg.eq.dd_en = 1'b1;
-    cfg.eq.mu_cma_shift = 5'd12;
-    cfg.eq.mu_dd_shift = 5'd12;
+    cfg.eq.mu_cma_shift = MU_CMA_RESET;
+    cfg.eq.mu_dd_shift = MU_DD_RESET;
     cfg.eq.cma_x_updates = 16'd256;
     cfg.eq.cma_xy_updates = 16'd256;
-    cfg.eq.mu_rde_shift = 5'd13;
+    cfg.eq.mu_rde_shift = MU_RDE_RESET;
     cfg.eq.rde_updates = 16'd256;
     cfg.eq.conv_thresh = 16'd4096;
     cfg.eq.conv_count = 8'd8;
