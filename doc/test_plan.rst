@@ -198,10 +198,9 @@ whole window, so a lost or repeated symbol also fails.
        near the twin's BER 1e-3.
    * - ``sim-top_qam96`` (long)
      - ``test_top_16qam_large`` and ``test_top_mode_switch_large``
-     - As above at P = 96 with a 200-cycle comparison window. The 16QAM
-       epochs run the equalizer one step shift finer than the reset values
-       (``MU_CMA_SHIFT`` 13, ``MU_DD_SHIFT`` 13, ``MU_RDE_SHIFT`` 14), because
-       an update sums the errors of P symbols. The format changes lie at
+     - As above at P = 96 with a 200-cycle comparison window, at the
+       large build's reset steps (``MU_CMA_SHIFT`` 13, ``MU_DD_SHIFT`` 13,
+       ``MU_RDE_SHIFT`` 14). The format changes lie at
        stream indices 180,000 and 270,000, three times those of P = 32, so
        that they follow lock.
    * - ``sim-top_qam96_short``
@@ -460,10 +459,10 @@ Findings of these runs:
   clocks at 30 dB, no acquisition phase) the bit-true chain never reaches a
   usable equalizer (decision SNR 11.8 dB). The sweep's seeds 1 and 2 start.
 - At P = 96 an update sums the errors of three times as many symbols as at
-  P = 32, so at the reset steps it moves the taps three times as far. 16QAM
-  then never converges, in the chain model as in the RTL. In the model the
+  P = 32, so at the small build's steps it moves the taps three times as far.
+  16QAM then never converges, in the chain model as in the RTL. In the model the
   equalizer output falls from an RMS of about 725 to 430 and its ring SNR
-  stays near 10 dB. One shift finer, the chain model of the ``sim-top_qam96`` scenario
+  stays near 10 dB. One shift finer, which is now the large build's reset, the chain model of the ``sim-top_qam96`` scenario
   locks the pilots within 800 cycles of the commit on each of the seeds 1
   to 8. On five of them the lock drops again after it is first found. With
   seed 5 it drops during joint CMA and returns in RDE, in the model and in

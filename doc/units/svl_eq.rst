@@ -452,13 +452,13 @@ and that block already uses it. The reset value is ``MOD_QPSK``.
      - 1
      - allows DD-LMS after joint CMA or RDE
    * - ``mu_cma_shift``
-     - 12
+     - 12 (small), 13 (large)
      - step s of CMA updates (0 to 31)
    * - ``mu_rde_shift``
-     - 13
+     - 13 (small), 14 (large)
      - step s of RDE updates
    * - ``mu_dd_shift``
-     - 12
+     - 12 (small), 13 (large)
      - step s of DD-LMS updates
    * - ``cma_x_updates``
      - 256
