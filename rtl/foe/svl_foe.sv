@@ -104,6 +104,21 @@ module svl_foe
     dw1_q  <= dw_now;
   end
 
+  // The estimator reads the input block from copies of its own, one for the
+  // current symbol and one for the previous, so no register drives both its
+  // differential products and the derotation.
+  (* keep *)sym_t [P-1:0] est_x_q;
+  (* keep *)sym_t [P-1:0] est_y_q;
+  (* keep *)sym_t [P-1:0] est_x_prev_q;
+  (* keep *)sym_t [P-1:0] est_y_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    est_x_q      <= x_i;
+    est_y_q      <= y_i;
+    est_x_prev_q <= x_i;
+    est_y_prev_q <= y_i;
+  end
+
   // ESTIMATOR INPUT
   // The estimator works on the registered block, a cycle behind the port. Its
   // output is taken as it was when the previous valid block entered it, so a
@@ -137,8 +152,10 @@ module svl_foe
       .en_i       (est_en_q),
       .win_log2_i (est_win_q),
       .avg_shift_i(est_avg_q),
-      .x_i        (x1_q),
-      .y_i        (y1_q),
+      .x_i        (est_x_q),
+      .y_i        (est_y_q),
+      .x_prev_i   (est_x_prev_q),
+      .y_prev_i   (est_y_prev_q),
       .valid_i    (side1_q.valid),
       .epoch_i    (side1_q.epoch),
       .usable_i   (side1_q.usable),

@@ -13,6 +13,8 @@ module svl_foe_est
     input  logic [        3:0] avg_shift_i,
     input  sym_t [      P-1:0] x_i,          // input port of the unit
     input  sym_t [      P-1:0] y_i,
+    input  sym_t [      P-1:0] x_prev_i,     // copy of x_i for the earlier symbol
+    input  sym_t [      P-1:0] y_prev_i,
     input  logic               valid_i,
     input  logic               epoch_i,
     input  logic               usable_i,
@@ -124,7 +126,7 @@ module svl_foe_est
     if (!rst_ni) begin
       prev_q <= '0;
     end else if (step) begin
-      prev_q <= {y_i[P-1], x_i[P-1]};
+      prev_q <= {y_prev_i[P-1], x_prev_i[P-1]};
     end
   end
 
@@ -133,8 +135,8 @@ module svl_foe_est
       d1_q[0] <= diff(x_i[0], prev_q[0]);
       d1_q[P] <= diff(y_i[0], prev_q[1]);
       for (int k = 1; k < P; k++) begin
-        d1_q[k]   <= diff(x_i[k], x_i[k-1]);
-        d1_q[P+k] <= diff(y_i[k], y_i[k-1]);
+        d1_q[k]   <= diff(x_i[k], x_prev_i[k-1]);
+        d1_q[P+k] <= diff(y_i[k], y_prev_i[k-1]);
       end
     end
   end
@@ -242,6 +244,7 @@ module svl_foe_est
   // A count of zero means no window is open, after hold and after a full window.
   est_state_e                 state_q;
   logic       [WIN_CNT_W-1:0] count_q;
+  logic                       empty_q;  // count_q is zero, kept apart for the accumulator select
   logic       [   WSUM_W-1:0] acc_re_q;
   logic       [   WSUM_W-1:0] acc_im_q;
   logic                       hold;
@@ -254,7 +257,7 @@ module svl_foe_est
   logic                       done;
 
   assign hold = take && (!en_now || !blk.usable);
-  assign open = count_q == '0 || load_cfg;
+  assign open = empty_q || load_cfg;
   assign kind = (state_q == EST_HOLD) ? EST_ACQUIRE : state_q;
   assign count_next = open ? WIN_CNT_W'(1) : count_q + 1'b1;
   assign length = (kind == EST_ACQUIRE) ? WIN_CNT_W'(4) << win_now : WIN_CNT_W'(1) << win_now;
@@ -266,12 +269,15 @@ module svl_foe_est
     if (!rst_ni) begin
       state_q <= EST_HOLD;
       count_q <= '0;
+      empty_q <= 1'b1;
     end else if (restart_i || hold) begin
       state_q <= EST_HOLD;
       count_q <= '0;
+      empty_q <= 1'b1;
     end else if (take) begin
       state_q <= done ? EST_TRACK : kind;
       count_q <= done ? '0 : count_next;
+      empty_q <= done;
     end
   end
 
@@ -337,6 +343,7 @@ module svl_foe_est
 
   // ANGLE
   logic [ANGLE_W-1:0] z;
+  logic [PHASE_W-1:0] angle_next;
   logic signed [PHASE_W-1:0] angle_q;
   result_t angle_flag_q;
 
@@ -363,9 +370,13 @@ module svl_foe_est
       .z_o  (z)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (step) begin
-      angle_q <= PHASE_W'((z + ANGLE_W'(8)) >> (ANGLE_W - PHASE_W));
+  assign angle_next = step ? PHASE_W'((z + ANGLE_W'(8)) >> (ANGLE_W - PHASE_W)) : angle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_q <= '0;
+    end else begin
+      angle_q <= angle_next;
     end
   end
 
@@ -382,39 +393,69 @@ module svl_foe_est
   // SMOOTHING
   // est holds 4*dw and is never re-wrapped to one turn, so a wrapped window angle
   // moves it across +/-pi instead of back through zero.
+  localparam int DIFF_W = PHASE_W + EST_FRAC;
+
   logic signed [EST_W-1:0] est_q;
-  logic signed [EST_W-1:0] est_next;
-  logic signed [PHASE_W+EST_FRAC-1:0] delta;
-  logic signed [PHASE_W+EST_FRAC-1:0] step_size;
+  logic signed [DIFF_W-1:0] diff_q;  // angle_q less est_q, modulo one turn
+  logic signed [DIFF_W-1:0] step_size;
+  logic round_up;
+  logic update;
   logic [PHASE_W-1:0] dw_q;
 
-  assign delta = {angle_q, EST_FRAC'(0)} - est_q[PHASE_W+EST_FRAC-1:0];
+  // The difference is kept in a register of its own and moved on together with
+  // est and the angle, so the update is a shift and one add. The next
+  // difference takes the same step through a carry-save form.
+  assign update = step && !restart_i && !hold && angle_flag_q.valid && !angle_flag_q.load &&
+      !angle_flag_q.empty;
+  assign step_size = diff_q >>> angle_flag_q.avg_shift;
+  assign round_up = angle_flag_q.avg_shift != '0 && diff_q[5'(angle_flag_q.avg_shift)-5'd1];
 
-  // The rounding bit joins the update as a third operand, so the update takes
-  // one carry chain after the shift.
+  // DIFFERENCE OPERANDS
+  // The next angle enters as z with its rounding split off, (z >> 3) + z[3]
+  // in units of 2^-16 of a turn, so no carry chain precedes the one of the
+  // difference.
+  logic [DIFF_W-1:0] base;  // est after this cycle, low bits
+  logic [DIFF_W-1:0] less;  // subtracted step, ones' complement
+  logic [DIFF_W-1:0] angle_high;
+  logic [DIFF_W-1:0] angle_low;  // rounding of z and the carries of both complements
+  logic [DIFF_W-1:0] first_sum;
+  logic [DIFF_W-1:0] first_carry;
+  logic [DIFF_W-1:0] second_sum;
+  logic [DIFF_W-1:0] second_carry;
+  logic [DIFF_W-1:0] diff_step;  // difference after a step
+
   always_comb begin
-    logic round_up;
-    step_size = delta >>> angle_flag_q.avg_shift;
-    round_up  = angle_flag_q.avg_shift != '0 && delta[5'(angle_flag_q.avg_shift)-5'd1];
-    if (angle_flag_q.load) begin
-      est_next = EST_W'($signed({angle_q, EST_FRAC'(0)}));
-      if (angle_flag_q.empty) est_next = '0;
-    end else begin
-      est_next = est_q + EST_W'(step_size) + EST_W'(round_up);
-      if (angle_flag_q.empty) est_next = est_q;
-    end
+    if (restart_i || hold) base = '0;
+    else if (angle_flag_q.valid && angle_flag_q.load && !angle_flag_q.empty)
+      base = {angle_q, EST_FRAC'(0)};
+    else if (angle_flag_q.valid && angle_flag_q.load) base = '0;
+    else base = est_q[DIFF_W-1:0];
+    less = update ? ~step_size : '0;
+    angle_high = {z[ANGLE_W-1:3], 15'(0)};
+    angle_low = DIFF_W'(z[3]) << 15 | DIFF_W'(update && !round_up ? 2 : 1);
+    first_sum = angle_high ^ angle_low ^ ~base;
+    first_carry = ((angle_high & angle_low) | (angle_high & ~base) | (angle_low & ~base)) << 1;
+    second_sum = first_sum ^ first_carry ^ less;
+    second_carry = ((first_sum & first_carry) | (first_sum & less) | (first_carry & less)) << 1;
+    diff_step = second_sum + second_carry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      est_q <= '0;
-      dw_q  <= '0;
+      est_q  <= '0;
+      diff_q <= '0;
+      dw_q   <= '0;
     end else if (restart_i || hold) begin
-      est_q <= '0;
-      dw_q  <= '0;
+      est_q  <= '0;
+      diff_q <= step ? diff_step : {angle_q, EST_FRAC'(0)};
+      dw_q   <= '0;
     end else if (step) begin
-      if (angle_flag_q.valid) est_q <= est_next;
-      dw_q <= est_q[EST_W-1-:PHASE_W] + PHASE_W'(est_q[EST_FRAC+1]);
+      if (update) est_q <= est_q + EST_W'(step_size) + EST_W'(round_up);
+      else if (angle_flag_q.valid && angle_flag_q.load && !angle_flag_q.empty)
+        est_q <= EST_W'($signed({angle_q, EST_FRAC'(0)}));
+      else if (angle_flag_q.valid && angle_flag_q.load) est_q <= '0;
+      diff_q <= diff_step;
+      dw_q   <= est_q[EST_W-1-:PHASE_W] + PHASE_W'(est_q[EST_FRAC+1]);
     end
   end
 
@@ -422,5 +463,11 @@ module svl_foe_est
 
   `SVL_ASSERT(a_state_legal, state_q != 2'd3, clk_i, rst_ni)
   `SVL_ASSERT(a_count_bound, count_q < length || !take || open, clk_i, rst_ni)
+  `SVL_ASSERT(a_empty_flag, empty_q == (count_q == '0), clk_i, rst_ni)
+  // the CORDIC holds unknowns until the first blocks have passed it
+  `SVL_ASSERT(a_diff_tracks, !$isunknown(angle_q)
+                             |-> diff_q == DIFF_W'({angle_q, EST_FRAC'(0)}) - est_q[DIFF_W-1:0],
+              clk_i, rst_ni)
+  `SVL_ASSERT(a_prev_copy, valid_i |-> x_prev_i == x_i && y_prev_i == y_i, clk_i, rst_ni)
 
 endmodule
