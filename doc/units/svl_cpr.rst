@@ -98,7 +98,7 @@ step can see.
    * - 30
      - low-bit sums, proportional loop cycle
    * - 35
-     - total phase of every lane
+     - total phase of every lane and its table values
    * - 36
      - rotation products, table values of the error lanes
    * - 37
@@ -359,13 +359,23 @@ lane compares ``c_k < p`` and every middle-ring lane also compares
 ``S = A - P*p + 2^14 * B - 9672 * (B1 - B2 + n * (1 - p[13]))``
 
 because a middle-ring lane has ``t_k >= 2^13`` exactly when
-``[c_k < p] - [c_k < p'] + (1 - p[13])`` is one. T is formed the same way from
-the weighted counts. This gives exactly the sums of step 5. In QPSK ``n`` and
+``[c_k < p] - [c_k < p'] + (1 - p[13])`` is one. T is formed the same way with
+the weights ``P-1-k``. This gives exactly the sums of step 5. In QPSK ``n`` and
 both middle counts are zero and the form reduces to
-``S = A - P*p + 2^14 * B``. The integral sum of a block is formed in its own
-loop cycle, and the next loop cycle adds its step. The integral phase is
-folded into ``psi``, so it is part of the common compare threshold and never a
-per-lane term.
+``S = A - P*p + 2^14 * B``.
+
+The loop cycle is built so that only the counts arrive late. B, B1 and B2
+enter the next ``psi`` as shifted operands, one for each set bit of 9672, and
+the integral sum takes the lane terms
+``2^14 [c_k < p] - 9672 ([c_k < p] - [c_k < p'])`` (the middle part for
+middle-ring lanes only) and the same terms times ``P-1-k`` from carry-save
+trees. Products by P and by ``P*(P-1)/2`` are split into shifted operands in
+the same way, subtracted terms enter as complements, and every Kp shift amount
+is registered a cycle ahead.
+
+The integral sum of a block is formed in its own loop cycle, and the next
+loop cycle adds its step. The integral phase is folded into ``psi``, so it is
+part of the common compare threshold and never a per-lane term.
 
 Output rotation
 ---------------

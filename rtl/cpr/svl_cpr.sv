@@ -132,6 +132,7 @@ module svl_cpr
     logic [P-1:0][PHASE_W-1:0] vv;
     logic [P-1:0][PHASE_W-1:0] phi;
     logic [P-1:0][PHASE_W-1:0] phase;
+    trig_split_t [P-1:0] trig;
     logic [P-1:0] middle;
 
     // The symbols wait here rather than their angles, because the rotation
@@ -200,6 +201,7 @@ module svl_cpr
         .vv_i    (vv),
         .middle_i(middle),
         .phase_o (phase),
+        .trig_o  (trig),
         .freq_o  (stat_o.freq[pol])
     );
 
@@ -213,6 +215,7 @@ module svl_cpr
         .foe_ph0_i(foe_ph0_q),
         .foe_dw_i (foe_dw_q),
         .phase_i  (phase),
+        .trig_i   (trig),
         .z_o      (pol_out[pol]),
         .err_o    (pol_err[pol])
     );

@@ -12,6 +12,7 @@ module svl_cpr_dpll
     input  logic        [      P-1:0][PHASE_W-1:0] vv_i,      // register ST_VV
     input  logic        [      P-1:0]              middle_i,  // register ST_VV
     output logic        [      P-1:0][PHASE_W-1:0] phase_o,   // total phase + 32, ST_PHASE
+    output trig_split_t [      P-1:0]              trig_o,    // table values of phase_o
     output logic signed [PHASE_W-1:0]              freq_o
 );
 
@@ -44,8 +45,9 @@ module svl_cpr_dpll
   // The lane low bits are formed two cycles ahead of the loop, so the ramp
   // uses the frequency of three blocks earlier. Which register holds it
   // depends on whether one of the two blocks in between is an idle. The loop
-  // makes that choice a cycle ahead and registers the ramp frequency.
-  logic [LOOP_W-1:0] ramp_freq;
+  // makes that choice a cycle ahead and registers the ramp frequency. The
+  // lane ramp k*f enters as one shifted copy of f per set bit of k.
+  logic [(P+COPY_LANES-1)/COPY_LANES-1:0][LOOP_W-1:0] ramp_freq;
   logic [P-1:0][QW-1:0] low_q;
   logic [P-1:0] middle_ramp_q;
   logic ramp_zero;  // for the block at ST_PHI in the next cycle
@@ -57,7 +59,10 @@ module svl_cpr_dpll
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < P; k++) begin
       logic [LOOP_W-1:0] lane;
-      lane = {phi_i[k], FRAC_W'(0)} - LOOP_W'(k) * ramp_freq;
+      lane = {phi_i[k], FRAC_W'(0)};
+      for (int i = 0; i < LOG_P; i++) begin
+        if (k[i]) lane = lane - (ramp_freq[k/COPY_LANES] << i);
+      end
       low_q[k] <= QW'(lane >> FRAC_W);
     end
     middle_ramp_q <= middle_i;
@@ -157,7 +162,12 @@ module svl_cpr_dpll
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
-      ramp_q[m] <= LOOP_W'(m + 1) * block_freq_q;
+      logic [LOOP_W-1:0] ramp;  // (m+1)*f, one shifted copy per set bit
+      ramp = '0;
+      for (int i = 0; i <= LOG_P; i++) begin
+        if (((m + 1) >> i) % 2 == 1) ramp = ramp + (block_freq_q << i);
+      end
+      ramp_q[m] <= ramp;
       tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q));
     end
     psi_first_q   <= block_psi_q;
@@ -215,7 +225,9 @@ module svl_cpr_dpll
   );
 
   // The lane phase carries the V&V phase and the table rounding already, so
-  // it is the total phase that the rotation reads.
+  // it is the total phase that the rotation reads. Its table values are
+  // registered here, because the phase register alone would drive the table
+  // and the products of every lane in one cycle.
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] lane;
@@ -224,6 +236,7 @@ module svl_cpr_dpll
         lane = lane + (LOOP_W'($signed(prefix[m])) << (FRAC_W - int'(tag_i[ST_DPLL-1].kp_shift)));
       end
       phase_o[m] <= PHASE_W'(lane >> FRAC_W);
+      trig_o[m]  <= trig_split(lane[LOOP_W-1-:TABLE_INDEX_W]);
     end
   end
 

@@ -9,7 +9,8 @@ module svl_cpr_loop
     localparam int WSUM_W = QW + 2 * LOG_P + 1,  // signed weighted lane offset sum
     localparam int SPAN_W = LOG_P + 1 + QW,
     localparam int WSPAN_W = 2 * LOG_P + QW,
-    localparam int PRE_W = QW + LOG_P + 1  // lane error, sized for its prefix
+    localparam int PRE_W = QW + LOG_P + 1,  // lane error, sized for its prefix
+    localparam int RAMP_COPIES = (P + COPY_LANES - 1) / COPY_LANES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,15 +34,29 @@ module svl_cpr_loop
     output logic [LOOP_W-1:0] freq_o,  // frequency of the block
     output logic [CORR_W-1:0] delta_o,  // ramp correction of the block
     output logic [PHASE_W-1:0] freq_q_o,  // integer part of the latest frequency
-    output logic [LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
 );
 
   `include "svl_assert.svh"
 
   localparam int TRI = P * (P - 1) / 2;  // sum of lane indices
-  localparam int COUNT_W = LOG_P + 1;
-  localparam int WCOUNT_W = 2 * LOG_P;
   localparam int HALF_TURN = 1 << (QW - 1);
+
+  // Unsigned a < b as a prefix tree of less and equal flags, most significant
+  // group first, so the compare is a few gate levels rather than a carry chain.
+  function automatic logic less_than(logic [QW-1:0] a, logic [QW-1:0] b);
+    logic [QW-1:0] less;
+    logic [QW-1:0] equal;
+    less  = ~a & b;
+    equal = ~(a ^ b);
+    for (int span = 1; span < QW; span *= 2) begin
+      for (int i = 0; i + span < QW; i += 2 * span) begin
+        less[i]  = less[i+span] | (equal[i+span] & less[i]);
+        equal[i] = equal[i+span] & equal[i];
+      end
+    end
+    return less[0];
+  endfunction
 
   // INPUT REGISTERS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,9 +77,20 @@ module svl_cpr_loop
   end
 
   // The integral shift is split into its two directions ahead of the loop,
-  // and the block sum and span enter already scaled by Kp.
-  logic [5:0] step_right_q;
-  logic [5:0] step_left_q;
+  // and the block sum and span enter already scaled by Kp. Each slice of the
+  // integral step has its own copy of the shift, so no register drives the
+  // whole shifter.
+  localparam int STEP_SLICES = 4;
+  localparam int SLICE_W = LOOP_W / STEP_SLICES;
+
+  localparam int LEFT_MAX = SUM_FRAC_W - CORR_FRAC_W - LOG_P;
+  localparam int LEFT_W = (LEFT_MAX > 0) ? $clog2(LEFT_MAX + 1) : 1;
+  localparam int KI_SHIFT_MAX = (1 << $bits(tag_i.ki_shift)) - 1;
+  localparam int RIGHT_W = $clog2(KI_SHIFT_MAX + LOG_P - (SUM_FRAC_W - CORR_FRAC_W) + 1);
+
+  (* keep *) logic [STEP_SLICES-1:0][RIGHT_W-1:0] step_right_q;
+  (* keep *) logic [STEP_SLICES-1:0][LEFT_W-1:0] step_left_q;
+  (* keep *) logic [STEP_SLICES-1:0] step_l2_q;
   logic [LOOP_W-1:0] sum_up_q;
   logic [LOOP_W-1:0] span_up_q;
   logic signed [DSUM_W-1:0] wsum_up_q;
@@ -84,12 +110,16 @@ module svl_cpr_loop
       tag <= '0;
       step_right_q <= '0;
       step_left_q <= '0;
+      step_l2_q <= '0;
     end else begin
       int shift;
       shift = int'(tag_i.ki_shift) + LOG_P - (SUM_FRAC_W - CORR_FRAC_W);
       tag <= tag_i;
-      step_right_q <= (shift > 0) ? 6'(shift) : '0;
-      step_left_q <= (shift < 0) ? 6'(-shift) : '0;
+      for (int c = 0; c < STEP_SLICES; c++) begin
+        step_right_q[c] <= (shift > 0) ? RIGHT_W'(shift) : '0;
+        step_left_q[c]  <= (shift < 0) ? LEFT_W'(-shift) : '0;
+        step_l2_q[c]    <= tag_i.l2;
+      end
     end
   end
 
@@ -110,7 +140,6 @@ module svl_cpr_loop
   logic signed [DSUM_W-1:0] dsum_prev2;
   logic signed [CORR_W-1:0] delta_cur;
   logic [QW-1:0] threshold;
-  logic [QW-1:0] threshold_alt;  // for the far point of the middle ring
 
   assign psi_cur = psi_q;
   assign freq_prev = freq_q;
@@ -119,84 +148,216 @@ module svl_cpr_loop
   assign dsum_prev2 = dsum_hist_q;
   assign delta_cur = delta_q;
   assign threshold = psi_cur[FRAC_W+:QW];
-  assign threshold_alt = threshold ^ QW'(HALF_TURN);
 
   // COMPARE AND COUNT
-  logic [P-1:0] below;
-  logic [COUNT_W-1:0] below_count;
-  logic [WCOUNT_W-1:0] below_wcount;
-  logic signed [COUNT_W:0] span_count;  // middle lanes below p less those below p'
-  logic signed [WCOUNT_W:0] span_wcount;
+  // Each lane adds 2^14 when it lies below p, less MID_SPAN when it is a
+  // middle-ring lane below p and plus MID_SPAN when it lies below p'. The
+  // phase takes the plain counts, and the integral sum takes the weighted lane
+  // terms reduced to a carry-save pair.
+  localparam int LANE_W = QW + 2;  // one lane term, below 2^15 + MID_SPAN
+  localparam int COUNT_SUM_W = LANE_W + LOG_P;
+  localparam int WEIGHT_SUM_W = LANE_W + 2 * LOG_P;
+
+  localparam int COUNT_W = LOG_P + 1;
+
+  logic [COUNT_W-1:0] below_count;  // lanes below p
+  logic [COUNT_W-1:0] middle_count;  // middle-ring lanes below p
+  logic [COUNT_W-1:0] alt_count;  // middle-ring lanes below p'
+  logic [P-1:0][COUNT_SUM_W-1:0] lane_term;
+  logic [P-1:0][WEIGHT_SUM_W-1:0] lane_weighted;
+  logic [COUNT_SUM_W-1:0] count_sum;  // sum of the lane terms, L
+  logic [COUNT_SUM_W-1:0] count_carry;
+  logic [WEIGHT_SUM_W-1:0] weight_sum;  // sum of (P-1-k) times the lane terms
+  logic [WEIGHT_SUM_W-1:0] weight_carry;
   logic [SPAN_W-1:0] span_half;  // the span term of the lanes above the far point
 
   always_comb begin
     below_count  = '0;
-    below_wcount = '0;
-    span_count   = '0;
-    span_wcount  = '0;
+    middle_count = '0;
+    alt_count    = '0;
     for (int k = 0; k < P; k++) begin
+      logic [QW-1:0] lane_threshold;
+      logic below;
       logic below_alt;
-      below[k] = low_q[k] < threshold;
-      below_alt = middle_q[k] && low_q[k] < threshold_alt;
-      below_count = below_count + COUNT_W'(below[k]);
-      below_wcount = below_wcount + (below[k] ? WCOUNT_W'(P - 1 - k) : '0);
-      span_count = span_count + (COUNT_W + 1)'(middle_q[k] && below[k]) - (COUNT_W + 1)'(below_alt);
-      span_wcount = span_wcount + ((middle_q[k] && below[k]) ? (WCOUNT_W + 1)'(P - 1 - k) : '0) -
-          (below_alt ? (WCOUNT_W + 1)'(P - 1 - k) : '0);
+      logic [LANE_W-1:0] term;
+      lane_threshold = threshold;
+      below = less_than(low_q[k], lane_threshold);
+      below_alt = middle_q[k] && less_than(low_q[k], lane_threshold ^ QW'(HALF_TURN));
+      case ({
+        middle_q[k], below, below_alt
+      })
+        3'b010, 3'b111: term = LANE_W'(1 << QW);
+        3'b110: term = LANE_W'((1 << QW) - MID_SPAN);
+        3'b101: term = LANE_W'(MID_SPAN);
+        default: term = '0;
+      endcase
+      lane_term[k] = COUNT_SUM_W'(term);
+      below_count = below_count + COUNT_W'(below);
+      middle_count = middle_count + COUNT_W'(middle_q[k] && below);
+      alt_count = alt_count + COUNT_W'(below_alt);
+      case ({
+        middle_q[k], below, below_alt
+      })
+        3'b010, 3'b111: lane_weighted[k] = WEIGHT_SUM_W'((1 << QW) * (P - 1 - k));
+        3'b110: lane_weighted[k] = WEIGHT_SUM_W'(((1 << QW) - MID_SPAN) * (P - 1 - k));
+        3'b101: lane_weighted[k] = WEIGHT_SUM_W'(MID_SPAN * (P - 1 - k));
+        default: lane_weighted[k] = '0;
+      endcase
     end
     span_half = threshold[QW-1] ? '0 : span_q;
   end
+
+  svl_cpr_csa #(
+      .N(P),
+      .W(COUNT_SUM_W)
+  ) u_count (
+      .operand_i(lane_term),
+      .sum_o    (count_sum),
+      .carry_o  (count_carry)
+  );
+
+  svl_cpr_csa #(
+      .N(P),
+      .W(WEIGHT_SUM_W)
+  ) u_weight (
+      .operand_i(lane_weighted),
+      .sum_o    (weight_sum),
+      .carry_o  (weight_carry)
+  );
 
   // INTEGRAL STEP
   logic [LOOP_W-1:0] freq_step;
   logic [LOOP_W-1:0] freq_new;
 
   always_comb begin
-    logic signed [DSUM_W-1:0] newest;
-    newest = tag.l2 ? dsum_prev2 : dsum_prev;
-    freq_step = LOOP_W'((newest <<< step_left_q) >>> step_right_q);
+    for (int c = 0; c < STEP_SLICES; c++) begin
+      logic signed [DSUM_W-1:0] newest;
+      logic [LOOP_W-1:0] shifted;
+      newest = step_l2_q[c] ? dsum_prev2 : dsum_prev;
+      shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
+      freq_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
+    end
     freq_new = freq_prev + freq_step;
   end
 
   // NEXT BLOCK-START PHASE
-  // psi + Kp*S8 + P*f with S8 = A - P*p + 2^14*B - 2H*(B1 - B2 + n*(1 - p[13]))
-  // - TRI*delta/256, kept as separate terms so that only the counts arrive late
-  // in the adder.
+  // psi + Kp*S8 + P*f with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
+  // kept as separate terms so that only the counts arrive late in the adder.
+  // P and MID_SPAN enter as one shifted operand per set bit, and a subtracted
+  // term as its complement, with the ones collected in a constant. Every
+  // shift amount is registered for the block a cycle ahead.
+  localparam int HIGH_LOG = $clog2(P + 1) - 1;
+  localparam int REST = P - (1 << HIGH_LOG);
+  localparam int REST_LOG = (REST > 0) ? $clog2(REST) : 0;
+  localparam int SPAN_BITS = $countones(MID_SPAN);
+  localparam int TRI_W = $clog2(TRI + 1);
+  localparam int TRI_BITS = $countones(TRI);
+  localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
+  localparam int DSUM_NEGATED = 6 + TRI_BITS + ((REST > 0) ? 1 : 0);
+
+  logic [5:0] shift_high_q;
+  logic [5:0] shift_rest_q;
+  logic [5:0] shift_count_q;
+  logic [TRI_W-1:0][5:0] shift_delta_q;  // only the set bits of TRI are read
+  logic [TRI_W-1:0][5:0] shift_tri_q;  // integral sum
+  logic [QW-1:0][5:0] shift_span_q;  // only the set bits of MID_SPAN are read
+  logic [5:0] shift_weight_q;  // integral sum
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_high_q  <= 6'(FRAC_W + HIGH_LOG);
+      shift_rest_q  <= 6'(FRAC_W + REST_LOG);
+      shift_count_q <= 6'(FRAC_W + QW);
+      for (int i = 0; i < TRI_W; i++) begin
+        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i);
+        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i);
+      end
+      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i);
+      shift_weight_q <= 6'(SUM_FRAC_W);
+    end else begin
+      shift_high_q  <= 6'(FRAC_W + HIGH_LOG) - 6'(tag_i.kp_shift);
+      shift_rest_q  <= 6'(FRAC_W + REST_LOG) - 6'(tag_i.kp_shift);
+      shift_count_q <= 6'(FRAC_W + QW) - 6'(tag_i.kp_shift);
+      for (int i = 0; i < TRI_W; i++) begin
+        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i) - 6'(tag_i.kp_shift);
+        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i) - 6'(tag_i.kp_shift);
+      end
+      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i) - 6'(tag_i.kp_shift);
+      shift_weight_q <= 6'(SUM_FRAC_W) - 6'(tag_i.kp_shift);
+    end
+  end
+
   logic [LOOP_W-1:0] psi_new;
 
   always_comb begin
-    int up;
-    up = FRAC_W - int'(tag.kp_shift);
+    logic [LOOP_W-1:0] threshold_high;
+    logic [LOOP_W-1:0] threshold_rest;
+    logic [LOOP_W-1:0] freq_prev_rest;
+    logic [LOOP_W-1:0] freq_step_rest;
+    logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
+    logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
+    threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
+    threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
+    freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
+    freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
+    span_terms = '0;
+    for (int i = 0; i < QW; i++) begin
+      if (MID_SPAN[i]) begin
+        span_terms = span_terms + (LOOP_W'(alt_count) << shift_span_q[i]) +
+            ~(LOOP_W'(middle_count) << shift_span_q[i]);
+      end
+    end
+    delta_terms = '0;
+    for (int i = 0; i < TRI_W; i++) begin
+      if (TRI[i]) delta_terms = delta_terms + ~(LOOP_W'(delta_cur) << shift_delta_q[i]);
+    end
     psi_new = psi_cur
         + sum_up_q
-        - (LOOP_W'(P) * LOOP_W'(threshold) << up)
-        + (LOOP_W'(below_count) << (up + QW))
-        - (LOOP_W'(MID_SPAN) * LOOP_W'(span_count) << up)
-        - (threshold[QW-1] ? '0 : span_up_q)
-        - (LOOP_W'(TRI) * LOOP_W'(delta_cur) << (up - CORR_FRAC_W))
-        + LOOP_W'(P) * freq_prev
-        + LOOP_W'(P) * freq_step;
+        + threshold_high
+        + threshold_rest
+        + (LOOP_W'(below_count) << shift_count_q)
+        + span_terms
+        + ~(threshold[QW-1] ? '0 : span_up_q)
+        + delta_terms
+        + (freq_prev << HIGH_LOG)
+        + freq_prev_rest
+        + (freq_step << HIGH_LOG)
+        + freq_step_rest
+        + LOOP_W'(NEGATED);
   end
 
   // INTEGRAL SUM
+  // The weighted sum T enters scaled by Kp term by term, so the whole update is
+  // one carry-save sum, written in the same form as the phase.
   logic signed [DSUM_W-1:0] dsum_new;
 
-  // The weighted sum T enters scaled by Kp term by term, so the whole update is
-  // one carry-save sum.
   always_comb begin
-    int up;
-    logic signed [DSUM_W-1:0] plain;  // S without the ramp correction
-    logic signed [DSUM_W-1:0] weighted;  // T without its block sum, times Kp
-    up = SUM_FRAC_W - int'(tag.kp_shift);
-    plain = DSUM_W'(sum_q) - DSUM_W'(P) * DSUM_W'($signed({1'b0, threshold})) +
-        (DSUM_W'($signed({1'b0, below_count})) <<< QW) - DSUM_W'(MID_SPAN) * DSUM_W'(span_count) -
-        DSUM_W'($signed({1'b0, span_half}));
-    weighted = ((DSUM_W'(TRI) * DSUM_W'($signed({1'b0, threshold}))) <<< up) -
-        (DSUM_W'($signed({1'b0, below_wcount})) <<< (QW + up)) +
-        ((DSUM_W'(MID_SPAN) * DSUM_W'(span_wcount)) <<< up);
-    dsum_new = (plain <<< SUM_FRAC_W) - ((DSUM_W'(TRI) * DSUM_W'(delta_cur)) <<< CORR_FRAC_W) -
-        wsum_up_q + weighted + (threshold[QW-1] ? '0 : wspan_up_q) -
-        (DSUM_W'(wrap_q) <<< (QW + SUM_FRAC_W));
+    logic [DSUM_W-1:0] threshold_rest;
+    logic [DSUM_W-1:0] delta_terms;
+    logic [DSUM_W-1:0] threshold_terms;  // TRI times the threshold, scaled by Kp
+    threshold_rest = (REST > 0) ? ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
+    delta_terms = '0;
+    threshold_terms = '0;
+    for (int i = 0; i < TRI_W; i++) begin
+      if (TRI[i]) begin
+        delta_terms = delta_terms + ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i));
+        threshold_terms = threshold_terms + (DSUM_W'(threshold) << shift_tri_q[i]);
+      end
+    end
+    dsum_new = (DSUM_W'(sum_q) <<< SUM_FRAC_W)
+        + ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG))
+        + threshold_rest
+        + ~(DSUM_W'(span_half) << SUM_FRAC_W)
+        + (DSUM_W'(count_sum) << SUM_FRAC_W)
+        + (DSUM_W'(count_carry) << SUM_FRAC_W)
+        + delta_terms
+        + ~wsum_up_q
+        + threshold_terms
+        + ~(DSUM_W'(weight_sum) << shift_weight_q)
+        + ~(DSUM_W'(weight_carry) << shift_weight_q)
+        + (threshold[QW-1] ? '0 : wspan_up_q)
+        + ~(DSUM_W'(wrap_q) <<< (QW + SUM_FRAC_W))
+        + DSUM_W'(DSUM_NEGATED);
   end
 
   // STATE UPDATE
@@ -208,7 +369,6 @@ module svl_cpr_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      psi_q <= '0;
       freq_q <= '0;
       freq_hist_q <= '0;
       step_q <= '0;
@@ -216,7 +376,6 @@ module svl_cpr_loop
       dsum_hist_q <= '0;
       delta_q <= '0;
     end else if (tag_i.side.valid && tag_i.first) begin
-      psi_q <= '0;
       freq_q <= '0;
       freq_hist_q <= '0;
       step_q <= '0;
@@ -227,18 +386,34 @@ module svl_cpr_loop
       freq_hist_q <= freq_prev;
       dsum_hist_q <= dsum_prev;
       if (tag.dpll_en) begin
-        psi_q   <= psi_new;
         freq_q  <= freq_new;
         step_q  <= freq_step;
         dsum_q  <= dsum_new;
         delta_q <= CORR_W'($signed(freq_diff) >>> (FRAC_W - CORR_FRAC_W));
       end else begin
-        psi_q   <= '0;
         freq_q  <= '0;
         step_q  <= -freq_prev;
         dsum_q  <= '0;
         delta_q <= CORR_W'($signed(-freq_prev2) >>> (FRAC_W - CORR_FRAC_W));
       end
+    end
+  end
+
+  // BLOCK-START PHASE
+  // The lane errors take their threshold from a copy of their own, so psi_q
+  // drives the compares alone.
+  (* keep *) logic [QW-1:0] eps_threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psi_q <= '0;
+      eps_threshold_q <= '0;
+    end else if (tag_i.side.valid && tag_i.first) begin
+      psi_q <= '0;
+      eps_threshold_q <= '0;
+    end else if (tag.side.valid) begin
+      psi_q <= tag.dpll_en ? psi_new : '0;
+      eps_threshold_q <= tag.dpll_en ? psi_new[FRAC_W+:QW] : '0;
     end
   end
 
@@ -249,7 +424,7 @@ module svl_cpr_loop
   // the choice is registered here rather than made on the wide ramp fan-out.
   logic [LOOP_W-1:0] freq_next;
   logic [LOOP_W-1:0] freq_hist_next;
-  logic [LOOP_W-1:0] ramp_freq_q;
+  logic [LOOP_W-1:0] ramp_freq_d;
 
   always_comb begin
     freq_next = freq_q;
@@ -263,21 +438,28 @@ module svl_cpr_loop
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ramp_freq_q <= '0;
-    end else begin
-      ramp_freq_q <= ramp_zero_i ? '0 : ramp_newest_i ? freq_next : freq_hist_next;
-    end
-  end
+  assign ramp_freq_d = ramp_zero_i ? '0 : ramp_newest_i ? freq_next : freq_hist_next;
 
-  assign ramp_freq_o = ramp_freq_q;
+  // One copy per group of lanes keeps the fan-out of the ramp products low.
+  for (genvar c = 0; c < RAMP_COPIES; c++) begin : g_ramp
+    (* keep *) logic [LOOP_W-1:0] ramp_freq_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ramp_freq_q <= '0;
+      end else begin
+        ramp_freq_q <= ramp_freq_d;
+      end
+    end
+
+    assign ramp_freq_o[c] = ramp_freq_q;
+  end
 
   // LANE ERRORS
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < P; k++) begin
       logic [QW-1:0] diff;
-      diff = low_q[k] - threshold;
+      diff = low_q[k] - eps_threshold_q;
       if (!middle_q[k]) eps_o[k] <= PRE_W'($signed(diff ^ QW'(HALF_TURN)));
       else if (!diff[QW-1]) eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET);
       else eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET + MID_SPAN);
@@ -287,6 +469,9 @@ module svl_cpr_loop
     delta_o <= delta_cur;
   end
 
+  `SVL_ASSERT(a_eps_threshold, eps_threshold_q == threshold, clk_i, rst_ni)
+  `SVL_ASSERT_INIT(a_lane_split, REST == 0 || (REST & (REST - 1)) == 0)
+  `SVL_ASSERT_INIT(a_step_slices, LOOP_W % STEP_SLICES == 0)
   `SVL_ASSERT(a_state_holds_on_idle, !tag.side.valid |=> $stable(psi_q) && $stable(freq_q), clk_i,
               rst_ni)
   // lane data are not reset, so unknowns must never reach the loop state

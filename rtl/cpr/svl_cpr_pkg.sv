@@ -14,6 +14,7 @@ package svl_cpr_pkg;
   localparam int LANE_WRAP_W = 8;  // quarter-turn count of one lane, saturated
   localparam int WRAP_LAG = 9;  // blocks from a wrap count to its integral sum
   localparam int RAMP_LAG = 3;  // blocks from a frequency to the ramp that uses it
+  localparam int COPY_LANES = 8;  // lanes served by one copy of a loop register
   localparam int VV_W = 14;  // squared and fourth-power components
   localparam int VV_SHIFT = 10;  // rounding after each squaring
   localparam int VV_HALF_MAX = 16;  // largest V&V half window
@@ -372,6 +373,29 @@ package svl_cpr_pkg;
         result.sin = TRIG_W'(-far);
       end
     endcase
+    return result;
+  endfunction
+
+  // The same entry as magnitudes and signs, so no negation follows the table.
+  typedef struct packed {
+    logic              cos_neg;
+    logic [TRIG_W-2:0] cos_mag;
+    logic              sin_neg;
+    logic [TRIG_W-2:0] sin_mag;
+  } trig_split_t;
+
+  function automatic trig_split_t trig_split(logic [TABLE_INDEX_W-1:0] index);
+    logic [7:0] offset;
+    logic [TRIG_W-2:0] near;
+    logic [TRIG_W-2:0] far;
+    trig_split_t result;
+    offset = index[7:0];
+    near = (TRIG_W - 1)'(SIN_TABLE[int'(offset)]);
+    far = (TRIG_W - 1)'(SIN_TABLE[256-int'(offset)]);
+    result.cos_mag = index[8] ? near : far;
+    result.sin_mag = index[8] ? far : near;
+    result.cos_neg = index[9] ^ index[8];
+    result.sin_neg = index[9];
     return result;
   endfunction
 

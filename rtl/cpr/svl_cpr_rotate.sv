@@ -5,15 +5,16 @@ module svl_cpr_rotate
 #(
     parameter int P = 32
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  cpr_tag_t [   TAGS-1:0]              tag_i,      // tag of each pipeline register
-    input  sym_t     [      P-1:0]              x_mid_i,    // register ST_POLAR
-    input  logic     [PHASE_W-1:0]              foe_ph0_i,  // register ST_IN
-    input  logic     [PHASE_W-1:0]              foe_dw_i,   // register ST_IN
-    input  logic     [      P-1:0][PHASE_W-1:0] phase_i,    // register ST_PHASE
-    output sym_t     [      P-1:0]              z_o,        // register ST_OUT
-    output sym_t     [    P/4-1:0]              err_o       // register ST_ERR_OUT
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  cpr_tag_t    [   TAGS-1:0]              tag_i,      // tag of each pipeline register
+    input  sym_t        [      P-1:0]              x_mid_i,    // register ST_POLAR
+    input  logic        [PHASE_W-1:0]              foe_ph0_i,  // register ST_IN
+    input  logic        [PHASE_W-1:0]              foe_dw_i,   // register ST_IN
+    input  logic        [      P-1:0][PHASE_W-1:0] phase_i,    // register ST_PHASE
+    input  trig_split_t [      P-1:0]              trig_i,     // register ST_PHASE
+    output sym_t        [      P-1:0]              z_o,        // register ST_OUT
+    output sym_t        [    P/4-1:0]              err_o       // register ST_ERR_OUT
 );
 
   `include "svl_assert.svh"
@@ -44,11 +45,18 @@ module svl_cpr_rotate
   endfunction
 
   // SYMBOL ROTATION
-  // The total phase arrives with the table rounding added, so its top ten bits
-  // address the table directly and the lookup shares a cycle with the products.
-  sym_t  [P-1:0] x_late;
-  prod_t [P-1:0] rot_prod_q;
-  sym_t  [P-1:0] x_early;  // register ST_FOE - 1
+  // A negative table value is applied by taking the negated symbol, which is
+  // registered beside the symbol itself.
+  typedef struct packed {
+    logic signed [SYM_W:0] re;
+    logic signed [SYM_W:0] im;
+  } wide_sym_t;
+
+  sym_t      [P-1:0] x_before;  // register ST_PHASE - 1
+  wide_sym_t [P-1:0] x_pos_q;
+  wide_sym_t [P-1:0] x_neg_q;
+  prod_t     [P-1:0] rot_prod_q;
+  sym_t      [P-1:0] x_early;  // register ST_FOE - 1
 
   svl_pipe #(
       .WIDTH($bits(sym_t) * P),
@@ -62,22 +70,37 @@ module svl_cpr_rotate
 
   svl_pipe #(
       .WIDTH($bits(sym_t) * P),
-      .DEPTH(ST_PHASE - ST_FOE + 1)
+      .DEPTH(ST_PHASE - ST_FOE)
   ) u_x_pipe (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .d_i   (x_early),
-      .q_o   (x_late)
+      .q_o   (x_before)
   );
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < P; k++) begin
-      trig_t trig;
-      trig = trig_table(phase_i[k][PHASE_W-1-:TABLE_INDEX_W]);
-      rot_prod_q[k].re_cos <= PROD_W'(x_late[k].re * trig.cos);
-      rot_prod_q[k].re_sin <= PROD_W'(x_late[k].re * trig.sin);
-      rot_prod_q[k].im_cos <= PROD_W'(x_late[k].im * trig.cos);
-      rot_prod_q[k].im_sin <= PROD_W'(x_late[k].im * trig.sin);
+      x_pos_q[k].re <= (SYM_W + 1)'(x_before[k].re);
+      x_pos_q[k].im <= (SYM_W + 1)'(x_before[k].im);
+      x_neg_q[k].re <= -(SYM_W + 1)'(x_before[k].re);
+      x_neg_q[k].im <= -(SYM_W + 1)'(x_before[k].im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      logic signed [SYM_W:0] re_cos;  // the symbol part that meets the cosine
+      logic signed [SYM_W:0] re_sin;
+      logic signed [SYM_W:0] im_cos;
+      logic signed [SYM_W:0] im_sin;
+      re_cos = trig_i[k].cos_neg ? x_neg_q[k].re : x_pos_q[k].re;
+      re_sin = trig_i[k].sin_neg ? x_neg_q[k].re : x_pos_q[k].re;
+      im_cos = trig_i[k].cos_neg ? x_neg_q[k].im : x_pos_q[k].im;
+      im_sin = trig_i[k].sin_neg ? x_neg_q[k].im : x_pos_q[k].im;
+      rot_prod_q[k].re_cos <= PROD_W'(re_cos * $signed({1'b0, trig_i[k].cos_mag}));
+      rot_prod_q[k].re_sin <= PROD_W'(re_sin * $signed({1'b0, trig_i[k].sin_mag}));
+      rot_prod_q[k].im_cos <= PROD_W'(im_cos * $signed({1'b0, trig_i[k].cos_mag}));
+      rot_prod_q[k].im_sin <= PROD_W'(im_sin * $signed({1'b0, trig_i[k].sin_mag}));
     end
   end
 
