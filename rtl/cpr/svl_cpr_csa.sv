@@ -1,7 +1,7 @@
-// Carry-save reduction of operands to a sum and a carry word, modulo 2^W.
+// Carry-save reduction of unsigned operands to a sum and a carry word.
 module svl_cpr_csa #(
     parameter int N = 8,
-    parameter int W = 16
+    parameter int W = 16  // wide enough for the total, so no carry is lost
 ) (
     input  logic [N-1:0][W-1:0] operand_i,
     output logic [W-1:0]        sum_o,

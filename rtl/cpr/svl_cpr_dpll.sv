@@ -46,9 +46,7 @@ module svl_cpr_dpll
   // uses the frequency of three blocks earlier. Which register holds it
   // depends on whether one of the two blocks in between is an idle. The loop
   // makes that choice a cycle ahead and registers the ramp frequency. The
-  // lane ramp k*f enters as one complemented copy of f per set bit of k, and
-  // the low 24 bits of the carry-save sum only select between two sums of
-  // the high bits.
+  // lane ramp k*f enters as one shifted copy of f per set bit of k.
   logic [(P+COPY_LANES-1)/COPY_LANES-1:0][LOOP_W-1:0] ramp_freq;
   logic [P-1:0][QW-1:0] low_q;
   logic [P-1:0] middle_ramp_q;
@@ -58,50 +56,15 @@ module svl_cpr_dpll
   assign ramp_zero   = tag_i[ST_PHI-1].age < 4'(RAMP_LAG);
   assign ramp_newest = tag_i[ST_RAMP-1].side.valid && tag_i[ST_SUMS-1].side.valid;
 
-  localparam int RAMP_W = FRAC_W + QW;
-
-  for (genvar k = 0; k < P; k++) begin : g_ramp_lane
-    localparam int TERMS = 1 + $countones(k);
-
-    logic [TERMS-1:0][RAMP_W-1:0] operand;
-    logic [RAMP_W-1:0] sum;
-    logic [RAMP_W-1:0] carry;
-    logic [FRAC_W:0] low_sum;
-    logic [QW-1:0] high_sum;
-    logic [QW-1:0] high_sum_up;
-
-    always_comb begin
-      int index;
-      operand = '0;
-      operand[0] = {phi_i[k][QW-1:0], FRAC_W'(TERMS - 1)};
-      index = 1;
-      for (int i = 0; i < LOG_P; i++) begin
-        if ((k >> i) % 2 == 1) begin
-          operand[index] = ~(RAMP_W'(ramp_freq[k/COPY_LANES]) << i);
-          index++;
-        end
-      end
-    end
-
-    svl_cpr_csa #(
-        .N(TERMS),
-        .W(RAMP_W)
-    ) u_csa (
-        .operand_i(operand),
-        .sum_o    (sum),
-        .carry_o  (carry)
-    );
-
-    assign low_sum = {1'b0, sum[FRAC_W-1:0]} + {1'b0, carry[FRAC_W-1:0]};
-    assign high_sum = sum[FRAC_W+:QW] + carry[FRAC_W+:QW];
-    assign high_sum_up = sum[FRAC_W+:QW] + carry[FRAC_W+:QW] + QW'(1);
-
-    always_ff @(posedge clk_i) begin
-      low_q[k] <= low_sum[FRAC_W] ? high_sum_up : high_sum;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
+    for (int k = 0; k < P; k++) begin
+      logic [LOOP_W-1:0] lane;
+      lane = {phi_i[k], FRAC_W'(0)};
+      for (int i = 0; i < LOG_P; i++) begin
+        if (k[i]) lane = lane - (ramp_freq[k/COPY_LANES] << i);
+      end
+      low_q[k] <= QW'(lane >> FRAC_W);
+    end
     middle_ramp_q <= middle_i;
   end
 
@@ -197,35 +160,16 @@ module svl_cpr_dpll
   logic [P-1:0][LOOP_W-1:0] base_q;
   logic [P-1:0][LOOP_W-1:0] base_late;
 
-  for (genvar m = 0; m < P; m++) begin : g_base_scale
-    logic [LOOP_W-1:0] ramp;
-    logic [PRE8_W-1:0] tri_first;
-
-    svl_cpr_scale #(
-        .WIDTH (LOOP_W),
-        .IN_W  (LOOP_W),
-        .FACTOR(m + 1)
-    ) u_ramp (
-        .value_i  (block_freq_q),
-        .product_o(ramp)
-    );
-
-    svl_cpr_scale #(
-        .WIDTH (PRE8_W),
-        .IN_W  (CORR_W),
-        .FACTOR(triangle(m))
-    ) u_tri (
-        .value_i  (block_delta_q),
-        .product_o(tri_first)
-    );
-
-    always_ff @(posedge clk_i) begin
-      ramp_q[m] <= ramp;
-      tri_first_q[m] <= tri_first;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      logic [LOOP_W-1:0] ramp;  // (m+1)*f, one shifted copy per set bit
+      ramp = '0;
+      for (int i = 0; i <= LOG_P; i++) begin
+        if (((m + 1) >> i) % 2 == 1) ramp = ramp + (block_freq_q << i);
+      end
+      ramp_q[m] <= ramp;
+      tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q));
+    end
     psi_first_q   <= block_psi_q;
     delta_first_q <= block_delta_q;
     vv_first_q    <= vv_late;
@@ -260,31 +204,10 @@ module svl_cpr_dpll
   logic signed [P-1:0][PRE8_W-1:0] tri_q;  // triangle(m) * delta
   logic signed [P-1:0][PRE8_W-1:0] lane_delta_q;  // m * delta
 
-  for (genvar m = 0; m < P; m++) begin : g_delta_scale
-    logic [PRE8_W-1:0] tri_value;
-    logic [PRE8_W-1:0] lane_value;
-
-    svl_cpr_scale #(
-        .WIDTH (PRE8_W),
-        .IN_W  (CORR_W),
-        .FACTOR(triangle(m))
-    ) u_tri (
-        .value_i  (delta_second_q),
-        .product_o(tri_value)
-    );
-
-    svl_cpr_scale #(
-        .WIDTH (PRE8_W),
-        .IN_W  (CORR_W),
-        .FACTOR(m)
-    ) u_lane (
-        .value_i  (delta_second_q),
-        .product_o(lane_value)
-    );
-
-    always_ff @(posedge clk_i) begin
-      tri_q[m] <= tri_value;
-      lane_delta_q[m] <= lane_value;
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      tri_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(delta_second_q));
+      lane_delta_q[m] <= PRE8_W'(m) * PRE8_W'($signed(delta_second_q));
     end
   end
 
@@ -305,31 +228,12 @@ module svl_cpr_dpll
   // it is the total phase that the rotation reads. Its table values are
   // registered here, because the phase register alone would drive the table
   // and the products of every lane in one cycle.
-  // Each group of lanes reads the enable and Kp of the block from register
-  // copies of its own, loaded beside the tag.
-  localparam int GROUPS = (P + COPY_LANES - 1) / COPY_LANES;
-
-  (* keep *) logic [GROUPS-1:0] lane_en_q;
-  (* keep *) logic [GROUPS-1:0][3:0] lane_kp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_en_q <= '0;
-      lane_kp_q <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        lane_en_q[g] <= tag_i[ST_DPLL-2].dpll_en;
-        lane_kp_q[g] <= tag_i[ST_DPLL-2].kp_shift;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] lane;
       lane = base_late[m];
-      if (lane_en_q[m/COPY_LANES]) begin
-        lane = lane + (LOOP_W'($signed(prefix[m])) << (FRAC_W - int'(lane_kp_q[m/COPY_LANES])));
+      if (tag_i[ST_DPLL-1].dpll_en) begin
+        lane = lane + (LOOP_W'($signed(prefix[m])) << (FRAC_W - int'(tag_i[ST_DPLL-1].kp_shift)));
       end
       phase_o[m] <= PHASE_W'(lane >> FRAC_W);
       trig_o[m]  <= trig_split(lane[LOOP_W-1-:TABLE_INDEX_W]);
@@ -411,10 +315,6 @@ module svl_cpr_dpll
     else wrap_next = older;
   end
 
-  `SVL_ASSERT(
-      a_lane_copies,
-      lane_en_q == {GROUPS{tag_i[ST_DPLL-1].dpll_en}} && lane_kp_q == {GROUPS{tag_i[ST_DPLL-1].kp_shift}},
-      clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_loop_stages, ST_PHI == ST_VV && ST_RAMP == ST_PHI + 1)
   `SVL_ASSERT_INIT(a_sum_stages, ST_SUMS == ST_RAMP + 1 && ST_EPS == ST_SUMS + 1)
   `SVL_ASSERT_INIT(a_phase_stage, ST_PHASE == ST_DPLL && ST_WRAP == ST_DPLL + 1)

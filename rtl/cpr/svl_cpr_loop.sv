@@ -65,23 +65,19 @@ module svl_cpr_loop
   logic [P-1:0][QW-1:0] low_q;
   logic [P-1:0] middle_q;
   logic signed [SUM_W-1:0] sum_q;
-  logic signed [WSUM_W-1:0] wsum_q;
   logic [SPAN_W-1:0] span_q;
-  logic [WSPAN_W-1:0] wspan_q;
   logic signed [WRAP_W-1:0] wrap_q;
 
   always_ff @(posedge clk_i) begin
     low_q <= low_i;
     middle_q <= middle_i;
     sum_q <= sum_i;
-    wsum_q <= wsum_i;
     span_q <= span_i;
-    wspan_q <= wspan_i;
     wrap_q <= wrap_i;
   end
 
-  // The integral shift is split into its two directions ahead of the loop.
-  // Each slice of the
+  // The integral shift is split into its two directions ahead of the loop,
+  // and the block sum and span enter already scaled by Kp. Each slice of the
   // integral step has its own copy of the shift, so no register drives the
   // whole shifter.
   localparam int STEP_SLICES = 4;
@@ -95,6 +91,19 @@ module svl_cpr_loop
   (* keep *) logic [STEP_SLICES-1:0][RIGHT_W-1:0] step_right_q;
   (* keep *) logic [STEP_SLICES-1:0][LEFT_W-1:0] step_left_q;
   (* keep *) logic [STEP_SLICES-1:0] step_l2_q;
+  logic [LOOP_W-1:0] sum_up_q;
+  logic [LOOP_W-1:0] span_up_q;
+  logic signed [DSUM_W-1:0] wsum_up_q;
+  logic signed [DSUM_W-1:0] wspan_up_q;
+
+  always_ff @(posedge clk_i) begin
+    int up;
+    up = FRAC_W - int'(tag_i.kp_shift);
+    sum_up_q   <= LOOP_W'($signed(sum_i)) << up;
+    span_up_q  <= LOOP_W'(span_i) << up;
+    wsum_up_q  <= DSUM_W'($signed(wsum_i)) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
+    wspan_up_q <= DSUM_W'(wspan_i) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +226,6 @@ module svl_cpr_loop
   );
 
   // INTEGRAL STEP
-
   logic [LOOP_W-1:0] freq_step;
   logic [LOOP_W-1:0] freq_new;
 
@@ -229,16 +237,8 @@ module svl_cpr_loop
       shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
       freq_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
     end
+    freq_new = freq_prev + freq_step;
   end
-
-  // The new frequency feeds the lane ramp copies after two more selects.
-  svl_cpr_add #(
-      .W(LOOP_W)
-  ) u_freq_add (
-      .a_i  (freq_prev),
-      .b_i  (freq_step),
-      .sum_o(freq_new)
-  );
 
   // NEXT BLOCK-START PHASE
   // psi + Kp*S8 + P*f with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
@@ -255,7 +255,6 @@ module svl_cpr_loop
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
   localparam int DSUM_NEGATED = 6 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
-  logic [5:0] shift_up_q;
   logic [5:0] shift_high_q;
   logic [5:0] shift_rest_q;
   logic [5:0] shift_count_q;
@@ -266,7 +265,6 @@ module svl_cpr_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_up_q    <= 6'(FRAC_W);
       shift_high_q  <= 6'(FRAC_W + HIGH_LOG);
       shift_rest_q  <= 6'(FRAC_W + REST_LOG);
       shift_count_q <= 6'(FRAC_W + QW);
@@ -277,7 +275,6 @@ module svl_cpr_loop
       for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i);
       shift_weight_q <= 6'(SUM_FRAC_W);
     end else begin
-      shift_up_q    <= 6'(FRAC_W) - 6'(tag_i.kp_shift);
       shift_high_q  <= 6'(FRAC_W + HIGH_LOG) - 6'(tag_i.kp_shift);
       shift_rest_q  <= 6'(FRAC_W + REST_LOG) - 6'(tag_i.kp_shift);
       shift_count_q <= 6'(FRAC_W + QW) - 6'(tag_i.kp_shift);
@@ -290,165 +287,78 @@ module svl_cpr_loop
     end
   end
 
-  // Operands known at the start of the cycle and the late counts are reduced
-  // apart, so the counts meet the early terms only in the last two levels.
-  localparam int PSI_EARLY = 7 + TRI_BITS + ((REST > 0) ? 3 : 0);
-  localparam int PSI_LATE = 1 + 2 * SPAN_BITS;
-
-  logic [PSI_EARLY-1:0][LOOP_W-1:0] psi_early;
-  logic [PSI_LATE-1:0][LOOP_W-1:0] psi_late;
-  logic [3:0][LOOP_W-1:0] psi_final;
-  logic [LOOP_W-1:0] psi_early_sum;
-  logic [LOOP_W-1:0] psi_early_carry;
-  logic [LOOP_W-1:0] psi_late_sum;
-  logic [LOOP_W-1:0] psi_late_carry;
-  logic [LOOP_W-1:0] psi_sum;
-  logic [LOOP_W-1:0] psi_carry;
   logic [LOOP_W-1:0] psi_new;
 
   always_comb begin
-    int index;
-    psi_early = '0;
-    psi_early[0] = psi_cur;
-    psi_early[1] = LOOP_W'(sum_q) << shift_up_q;
-    psi_early[2] = ~(LOOP_W'(threshold) << shift_high_q);
-    psi_early[3] = ~(threshold[QW-1] ? '0 : LOOP_W'(span_q) << shift_up_q);
-    psi_early[4] = freq_prev << HIGH_LOG;
-    psi_early[5] = freq_step << HIGH_LOG;
-    psi_early[6] = LOOP_W'(NEGATED);
-    index = 7;
-    if (REST > 0) begin
-      psi_early[index]   = ~(LOOP_W'(threshold) << shift_rest_q);
-      psi_early[index+1] = freq_prev << REST_LOG;
-      psi_early[index+2] = freq_step << REST_LOG;
-      index += 3;
-    end
-    for (int i = 0; i < TRI_W; i++) begin
-      if ((TRI >> i) % 2 == 1) begin
-        psi_early[index] = ~(LOOP_W'(delta_cur) << shift_delta_q[i]);
-        index++;
-      end
-    end
-    psi_late = '0;
-    psi_late[0] = LOOP_W'(below_count) << shift_count_q;
-    index = 1;
+    logic [LOOP_W-1:0] threshold_high;
+    logic [LOOP_W-1:0] threshold_rest;
+    logic [LOOP_W-1:0] freq_prev_rest;
+    logic [LOOP_W-1:0] freq_step_rest;
+    logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
+    logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
+    threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
+    threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
+    freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
+    freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
+    span_terms = '0;
     for (int i = 0; i < QW; i++) begin
-      if ((MID_SPAN >> i) % 2 == 1) begin
-        psi_late[index]   = LOOP_W'(alt_count) << shift_span_q[i];
-        psi_late[index+1] = ~(LOOP_W'(middle_count) << shift_span_q[i]);
-        index += 2;
+      if (MID_SPAN[i]) begin
+        span_terms = span_terms + (LOOP_W'(alt_count) << shift_span_q[i]) +
+            ~(LOOP_W'(middle_count) << shift_span_q[i]);
       end
     end
+    delta_terms = '0;
+    for (int i = 0; i < TRI_W; i++) begin
+      if (TRI[i]) delta_terms = delta_terms + ~(LOOP_W'(delta_cur) << shift_delta_q[i]);
+    end
+    psi_new = psi_cur
+        + sum_up_q
+        + threshold_high
+        + threshold_rest
+        + (LOOP_W'(below_count) << shift_count_q)
+        + span_terms
+        + ~(threshold[QW-1] ? '0 : span_up_q)
+        + delta_terms
+        + (freq_prev << HIGH_LOG)
+        + freq_prev_rest
+        + (freq_step << HIGH_LOG)
+        + freq_step_rest
+        + LOOP_W'(NEGATED);
   end
-
-  svl_cpr_csa #(
-      .N(PSI_EARLY),
-      .W(LOOP_W)
-  ) u_psi_early (
-      .operand_i(psi_early),
-      .sum_o    (psi_early_sum),
-      .carry_o  (psi_early_carry)
-  );
-
-  svl_cpr_csa #(
-      .N(PSI_LATE),
-      .W(LOOP_W)
-  ) u_psi_late (
-      .operand_i(psi_late),
-      .sum_o    (psi_late_sum),
-      .carry_o  (psi_late_carry)
-  );
-
-  assign psi_final = {psi_late_carry, psi_late_sum, psi_early_carry, psi_early_sum};
-
-  svl_cpr_csa #(
-      .N(4),
-      .W(LOOP_W)
-  ) u_psi_final (
-      .operand_i(psi_final),
-      .sum_o    (psi_sum),
-      .carry_o  (psi_carry)
-  );
-
-  svl_cpr_add #(
-      .W(LOOP_W)
-  ) u_psi_add (
-      .a_i  (psi_sum),
-      .b_i  (psi_carry),
-      .sum_o(psi_new)
-  );
 
   // INTEGRAL SUM
   // The weighted sum T enters scaled by Kp term by term, so the whole update is
   // one carry-save sum, written in the same form as the phase.
-  localparam int DSUM_EARLY = 7 + 2 * TRI_BITS + ((REST > 0) ? 1 : 0);
-
-  logic [DSUM_EARLY-1:0][DSUM_W-1:0] dsum_early;
-  logic [5:0][DSUM_W-1:0] dsum_final;
-  logic [DSUM_W-1:0] dsum_early_sum;
-  logic [DSUM_W-1:0] dsum_early_carry;
-  logic [DSUM_W-1:0] dsum_sum;
-  logic [DSUM_W-1:0] dsum_carry;
   logic signed [DSUM_W-1:0] dsum_new;
 
   always_comb begin
-    int index;
-    dsum_early = '0;
-    dsum_early[0] = DSUM_W'(sum_q) << SUM_FRAC_W;
-    dsum_early[1] = ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG));
-    dsum_early[2] = ~(DSUM_W'(span_half) << SUM_FRAC_W);
-    dsum_early[3] = ~(DSUM_W'(wsum_q) << shift_weight_q);
-    dsum_early[4] = threshold[QW-1] ? '0 : DSUM_W'(wspan_q) << shift_weight_q;
-    dsum_early[5] = ~(DSUM_W'(wrap_q) << (QW + SUM_FRAC_W));
-    dsum_early[6] = DSUM_W'(DSUM_NEGATED);
-    index = 7;
-    if (REST > 0) begin
-      dsum_early[index] = ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG));
-      index++;
-    end
+    logic [DSUM_W-1:0] threshold_rest;
+    logic [DSUM_W-1:0] delta_terms;
+    logic [DSUM_W-1:0] threshold_terms;  // TRI times the threshold, scaled by Kp
+    threshold_rest = (REST > 0) ? ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
+    delta_terms = '0;
+    threshold_terms = '0;
     for (int i = 0; i < TRI_W; i++) begin
-      if ((TRI >> i) % 2 == 1) begin
-        dsum_early[index]   = ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i));
-        dsum_early[index+1] = DSUM_W'(threshold) << shift_tri_q[i];
-        index += 2;
+      if (TRI[i]) begin
+        delta_terms = delta_terms + ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i));
+        threshold_terms = threshold_terms + (DSUM_W'(threshold) << shift_tri_q[i]);
       end
     end
+    dsum_new = (DSUM_W'(sum_q) <<< SUM_FRAC_W)
+        + ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG))
+        + threshold_rest
+        + ~(DSUM_W'(span_half) << SUM_FRAC_W)
+        + (DSUM_W'(count_sum) << SUM_FRAC_W)
+        + (DSUM_W'(count_carry) << SUM_FRAC_W)
+        + delta_terms
+        + ~wsum_up_q
+        + threshold_terms
+        + ~(DSUM_W'(weight_sum) << shift_weight_q)
+        + ~(DSUM_W'(weight_carry) << shift_weight_q)
+        + (threshold[QW-1] ? '0 : wspan_up_q)
+        + ~(DSUM_W'(wrap_q) <<< (QW + SUM_FRAC_W))
+        + DSUM_W'(DSUM_NEGATED);
   end
-
-  svl_cpr_csa #(
-      .N(DSUM_EARLY),
-      .W(DSUM_W)
-  ) u_dsum_early (
-      .operand_i(dsum_early),
-      .sum_o    (dsum_early_sum),
-      .carry_o  (dsum_early_carry)
-  );
-
-  assign dsum_final = {
-    ~(DSUM_W'(weight_carry) << shift_weight_q),
-    ~(DSUM_W'(weight_sum) << shift_weight_q),
-    DSUM_W'(count_carry) << SUM_FRAC_W,
-    DSUM_W'(count_sum) << SUM_FRAC_W,
-    dsum_early_carry,
-    dsum_early_sum
-  };
-
-  svl_cpr_csa #(
-      .N(6),
-      .W(DSUM_W)
-  ) u_dsum_final (
-      .operand_i(dsum_final),
-      .sum_o    (dsum_sum),
-      .carry_o  (dsum_carry)
-  );
-
-  svl_cpr_add #(
-      .W(DSUM_W)
-  ) u_dsum_add (
-      .a_i  (dsum_sum),
-      .b_i  (dsum_carry),
-      .sum_o(dsum_new)
-  );
 
   // STATE UPDATE
   // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
