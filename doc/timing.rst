@@ -127,70 +127,81 @@ Carrier recovery at P = 96
 --------------------------
 
 ``svl_cpr`` was synthesized whole at P = 96, so the single-cycle proportional
-loop is timed in place with its tags leaving pipeline registers. Its loop
-module ``svl_cpr_loop`` registers every input itself, so a run of it alone
-times the loop cycle from registers as well.
+loop is timed in place with its tags leaving pipeline registers. Each row
+below names the source it was run on.
 
 .. list-table::
    :header-rows: 1
 
-   * - module
-     - P
-     - corner
+   * - source
      - cells (registers)
      - report slack
      - estimate slack
      - worst path
      - target
-   * - ``svl_cpr``
-     - 96
-     - SS, RVT
-     - 2,996,023 (630,589)
-     - -172 ps
-     - +122 ps
-     - ``u_loop.psi_q[24]`` to ``u_loop.dsum_q[48]``
+   * - ``3cf90e2``
+     - 2,990,613 (643,921)
+     - -95 ps
+     - +89 ps
+     - ``g_pol[0].u_dpll.u_loop.g_ramp[10].ramp_freq_q[4]`` to ``g_pol[0].u_dpll.low_q[1203]``
      - ``make synth-unit UNIT=svl_cpr P=96``
-   * - ``svl_cpr_loop``
-     - 96
-     - SS, RVT
-     - 17,940 (3,395)
-     - -45 ps
-     - +37 ps
-     - ``psi_q[24]`` to ``dsum_q[41]``
-     - ``make synth-unit UNIT=svl_cpr_loop P=96``
+   * - ``c514b1f``
+     - 3,062,561 (646,892)
+     - -192 ps
+     - +74 ps
+     - ``g_pol[1].u_dpll.u_loop.psi_q[28]`` to ``g_pol[1].u_dpll.u_loop.dsum_q[41]``
+     - ``make synth-unit UNIT=svl_cpr P=96``
 
-The whole unit misses by 172 ps on four kinds of path, all in the polarization
-0 and 1 copies alike:
+Earlier forms of the unit missed by 172 ps (integral sum, next block-start
+phase, rotation products and lane ramp) and the loop alone by 45 ps. On
+``3cf90e2`` the paths that still miss are:
 
-- the integral sum of the loop (``dsum_q``, -172 ps), where the block-start
-  phase sets the compare threshold and the weighted lane count reaches a
-  48-bit sum in the same cycle,
-- the next block-start phase (``psi_q``, -164 ps) from ``kp_shift`` through
-  the variable shifts of the counts,
-- the rotation products (``rot_prod_q``, -149 ps), where the table lookup and
-  the multiply share a cycle,
-- the lane ramp (``low_q``, -148 ps) behind the select of the ramp frequency.
+- the lane ramp (``low_q``, -95 ps), a carry chain over all 38 bits of
+  ``phi*2^24 - k*f``,
+- the next block-start phase from the ramp correction (``psi_q``, -63 ps),
+  where ``P*(P-1)/2`` times the correction was summed in a chain,
+- the lane phase and its table values (``trig_o``, -62 ps), behind the
+  enable and Kp of one tag register driving every lane,
+- the integral sum (``dsum_q``, -54 ps) through the compares and the tree of
+  weighted lane terms,
+- and, within 7 ps, the weighted offset sum into the loop and the product of
+  the ramp correction by ``P*(P-1)/2``.
 
-Since that run the ramp frequency is chosen and registered in the loop a cycle
-ahead and the integral sum is 48 bits wide instead of 56, and neither change
-has been timed yet. The V&V CORDIC, which missed by 348 ps at three
-iterations per stage, no longer appears among the 20 worst ends. It now runs
-one iteration per stage. Two iterations per stage on its 22 bits missed by
-about 40 to 90 ps even in a form with one carry chain per stage, so the extra
-latency is paid for by shorter steps elsewhere in the unit.
+The rotation no longer appears among the worst ends. The lane phase stage
+registers the table values of the total phase as magnitudes and signs, and
+the rotation multiplies the magnitude by the symbol or by its registered
+negation. The V&V CORDIC runs one iteration per stage and is not among the
+worst ends either. It missed by 348 ps at three iterations per stage, and two
+iterations per stage on its 22 bits missed by about 40 to 90 ps even in a form
+with one carry chain per stage.
 
-The loop alone misses by 45 ps at P = 96 on the integral sum. Two rewrites of
-that sum were tried: the Kp scaling moved to registered terms (this figure),
-and the weighted count built from per-lane constants selected by the compares
-(-171 ps, withdrawn).
+``c514b1f`` tried to answer the first three. The lane low bits took the carry
+of their low 24 bits only as a select, every product by a constant became a
+carry-save sum of shifted copies closed by a carry-select adder, and the lane
+phase stage read its tag fields from copies per eight lanes. The lane ramp and
+the ramp correction then met the clock, but the integral sum fell to -192 ps
+behind its own carry-select adder, and the lane phase to -190 ps, where the
+copies of Kp were merged again into one decoder with 174 loads. At P = 32 it
+gave -289 ps on the integral sum, and with the integral sum back on a plain
+add (a form that was not committed) -262 ps on the lane phase. The change was
+therefore reverted, and the unit ships as ``3cf90e2``, the best of the runs (-95 ps at P = 96, -65 ps at P = 32). The
+proportional loop keeps its single cycle in every form.
+
+The loop alone was also run on intermediate forms
+(``make synth-unit UNIT=svl_cpr_loop P=96``). A register copy of the compare
+threshold per eight lanes made it worse (-208 ps), because the copies are
+single-drive registers with no buffering before the compares, and a
+carry-save tree of the lane terms in the phase sum gave -58 ps against
+-56 ps for the plain counts, so both were dropped.
 
 Units at P = 32
 ---------------
 
 Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
-same source (``3be2be2``). A run writes its own netlist, so the figures hold
-for that run only.
+same source (``3be2be2``), except ``svl_foe`` and ``svl_cpr``, whose rows
+name their own. A run writes its own netlist, so the figures hold for that run
+only.
 
 .. list-table::
    :header-rows: 1
@@ -237,17 +248,17 @@ for that run only.
      - +17 ps
      - ``wr_addr_q[0]`` to ``wr_addr_q[1]``
      - ``make synth-unit UNIT=svl_eq P=32``
-   * - ``svl_foe``
-     - 314,937 (24,532)
-     - -95 ps
-     - +7 ps
-     - ``u_est.est_q[0]`` to ``u_est.est_q[33]``
+   * - ``svl_foe`` (``b21abd3``)
+     - 324,237 (27,637)
+     - +14 ps
+     - +1 ps
+     - ``side1_q[4]`` to ``u_est.diff_q[31]``
      - ``make synth-unit UNIT=svl_foe P=32``
-   * - ``svl_cpr``
-     - 997,491 (216,300)
-     - -159 ps
-     - +85 ps
-     - ``g_pol[1].u_dpll.phase_o[458]`` to ``g_pol[1].u_rotate.rot_prod_q[2936]``
+   * - ``svl_cpr`` (``3cf90e2``)
+     - 1,004,512 (221,098)
+     - -65 ps
+     - +94 ps
+     - ``g_pol[0].u_dpll.u_loop.freq_o[1]`` to ``g_pol[0].u_dpll.ramp_q[1239]``
      - ``make synth-unit UNIT=svl_cpr P=32``
    * - ``svl_pilot``
      - 94,155 (32,868)
@@ -284,18 +295,22 @@ The units and the glue add up to 7,435,625 cells, 1,091,409 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
-Three units miss the clock by the report slack.
+Two units miss the clock by the report slack.
 
 - ``svl_eq``: the address registers of the delay line drive the address pins
   of all 39 macros (a fan-out of 44 and 217 fF on one register) before any
   buffering (-2289 ps). It is the price of the macro mapping, and the estimate,
   which buffers such nets, meets the clock. A registered copy of the addresses
   per group of columns, formed a cycle ahead, would remove it.
-- ``svl_cpr``: the block-start phase of the DPLL fans out to the rotation
-  products of every lane (63 and 70 loads) ahead of the multiply (-159 ps).
-- ``svl_foe``: the update of the smoothed estimate, a subtract, a variable
-  shift and an add in one cycle (-95 ps), and the differential products of
-  the estimator (-89 ps).
+- ``svl_cpr``: the product ``(m+1)*f`` of the lane base (-65 ps), the
+  integral sum through the compares and the weighted lane terms (-50 ps) and
+  the integral step into the ramp frequency copies (-10 ps). The rotation,
+  which missed by 159 ps, now has 500 ps to spare.
+
+``svl_foe`` now meets the clock with 14 ps to spare, on the update of the
+difference between the window angle and the smoothed estimate. The estimate
+update itself, which missed by 95 ps, and the differential products (-89 ps)
+are no longer among the worst ends.
 
 ``svl_cd`` now meets the clock, on an FFT rotation. ``svl_fe`` meets it with
 36 ps to spare on a path from the configuration port into the fractional
@@ -350,8 +365,8 @@ The following were not run, so no figure here stands for them.
   whole design fits neither the memory nor the time at hand. The units and
   the glue above stand for it.
 - Units at P = 96, except ``svl_cpr``, ``svl_cpr_loop``, ``svl_pilot`` and
-  ``svl_demap``. ``svl_cpr_dpll`` was not run again after its tag-driven ramp
-  select moved into registers.
+  ``svl_demap``. ``svl_cpr_loop`` alone was not run on ``3cf90e2``, and
+  ``svl_foe`` was not run at P = 96.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
