@@ -162,74 +162,80 @@ Carrier recovery at P = 96
 --------------------------
 
 ``svl_cpr`` was synthesized whole at P = 96, so the single-cycle proportional
-loop is timed in place with its tags leaving pipeline registers. Its loop
-module ``svl_cpr_loop`` registers every input itself, so a run of it alone
-times the loop cycle from registers as well.
+loop is timed in place with its tags leaving pipeline registers. Each row
+below names the source it was run on.
 
 .. list-table::
    :header-rows: 1
 
-   * - module
-     - P
-     - corner
+   * - source
      - cells (registers)
      - report slack
      - estimate slack
      - worst path
      - target
-   * - ``svl_cpr``
-     - 96
-     - SS, RVT
-     - 2,996,023 (630,589)
-     - -172 ps
-     - +122 ps
-     - ``u_loop.psi_q[24]`` to ``u_loop.dsum_q[48]``
+   * - ``3cf90e2``
+     - 2,990,613 (643,921)
+     - -95 ps
+     - +89 ps
+     - ``g_pol[0].u_dpll.u_loop.g_ramp[10].ramp_freq_q[4]`` to ``g_pol[0].u_dpll.low_q[1203]``
      - ``make synth-unit UNIT=svl_cpr P=96``
-   * - ``svl_cpr_loop``
-     - 96
-     - SS, RVT
-     - 17,940 (3,395)
-     - -45 ps
-     - +37 ps
-     - ``psi_q[24]`` to ``dsum_q[41]``
-     - ``make synth-unit UNIT=svl_cpr_loop P=96``
+   * - ``c514b1f``
+     - 3,062,561 (646,892)
+     - -192 ps
+     - +74 ps
+     - ``g_pol[1].u_dpll.u_loop.psi_q[28]`` to ``g_pol[1].u_dpll.u_loop.dsum_q[41]``
+     - ``make synth-unit UNIT=svl_cpr P=96``
 
-The whole unit misses by 172 ps on four kinds of path, all in the polarization
-0 and 1 copies alike:
+Earlier forms of the unit missed by 172 ps (integral sum, next block-start
+phase, rotation products and lane ramp) and the loop alone by 45 ps. On
+``3cf90e2`` the paths that still miss are:
 
-- the integral sum of the loop (``dsum_q``, -172 ps), where the block-start
-  phase sets the compare threshold and the weighted lane count reaches a
-  48-bit sum in the same cycle,
-- the next block-start phase (``psi_q``, -164 ps) from ``kp_shift`` through
-  the variable shifts of the counts,
-- the rotation products (``rot_prod_q``, -149 ps), where the table lookup and
-  the multiply share a cycle,
-- the lane ramp (``low_q``, -148 ps) behind the select of the ramp frequency.
+- the lane ramp (``low_q``, -95 ps), a carry chain over all 38 bits of
+  ``phi*2^24 - k*f``,
+- the next block-start phase from the ramp correction (``psi_q``, -63 ps),
+  where ``P*(P-1)/2`` times the correction was summed in a chain,
+- the lane phase and its table values (``trig_o``, -62 ps), behind the
+  enable and Kp of one tag register driving every lane,
+- the integral sum (``dsum_q``, -54 ps) through the compares and the tree of
+  weighted lane terms,
+- and, within 7 ps, the weighted offset sum into the loop and the product of
+  the ramp correction by ``P*(P-1)/2``.
 
-Since that run the ramp frequency is chosen and registered in the loop a cycle
-ahead and the integral sum is 48 bits wide instead of 56, and neither change
-has been timed yet. The V&V CORDIC, which missed by 348 ps at three
-iterations per stage, no longer appears among the 20 worst ends. It now runs
-one iteration per stage. Two iterations per stage on its 22 bits missed by
-about 40 to 90 ps even in a form with one carry chain per stage, so the extra
-latency is paid for by shorter steps elsewhere in the unit.
+The rotation no longer appears among the worst ends. The lane phase stage
+registers the table values of the total phase as magnitudes and signs, and
+the rotation multiplies the magnitude by the symbol or by its registered
+negation. The V&V CORDIC runs one iteration per stage and is not among the
+worst ends either. It missed by 348 ps at three iterations per stage, and two
+iterations per stage on its 22 bits missed by about 40 to 90 ps even in a form
+with one carry chain per stage.
 
-The loop alone misses by 45 ps at P = 96 on the integral sum. Two rewrites of
-that sum were tried: the Kp scaling moved to registered terms (this figure),
-and the weighted count built from per-lane constants selected by the compares
-(-171 ps, withdrawn).
+``c514b1f`` tried to answer the first three. The lane low bits took the carry
+of their low 24 bits only as a select, every product by a constant became a
+carry-save sum of shifted copies closed by a carry-select adder, and the lane
+phase stage read its tag fields from copies per eight lanes. The lane ramp and
+the ramp correction then met the clock, but the integral sum fell to -192 ps
+behind its own carry-select adder, and the lane phase to -190 ps, where the
+copies of Kp were merged again into one decoder with 174 loads. At P = 32 it
+gave -289 ps on the integral sum, and with the integral sum back on a plain
+add (a form that was not committed) -262 ps on the lane phase. The change was
+therefore reverted, and the unit ships as ``3cf90e2``, the best of the runs (-95 ps at P = 96, -65 ps at P = 32). The
+proportional loop keeps its single cycle in every form.
+
+The loop alone was also run on intermediate forms
+(``make synth-unit UNIT=svl_cpr_loop P=96``). A register copy of the compare
+threshold per eight lanes made it worse (-208 ps), because the copies are
+single-drive registers with no buffering before the compares, and a
+carry-save tree of the lane terms in the phase sum gave -58 ps against
+-56 ps for the plain counts, so both were dropped.
 
 Units at P = 32
 ---------------
 
 Every unit of the chain was run alone at the small build, and the top once
 with every unit a black box (``make synth-glue``). All runs were made on the
-same source (``3be2be2``), except ``svl_eq``, run again after the RAM
-wrapper and filter changes above (``8a68995``), ``svl_pilot``, run again at
-``8b67b09`` after its delay line grew by two cycles and its lock state machine
-was restructured, and ``svl_demap``, run again after the RAM wrapper change and
-the change of its block mean. A run writes its own netlist, so the figures
-hold for that run only.
+same source (``3be2be2``), except the rows that name their own. A run writes
+its own netlist, so the figures hold for that run only.
 
 .. list-table::
    :header-rows: 1
@@ -264,41 +270,41 @@ hold for that run only.
      - +832 ps
      - ``side_i[1]`` to ``wr_q[47]``
      - ``make synth-unit UNIT=svl_ebuf P=32``
-   * - ``svl_tloop``
-     - 151,773 (21,511)
-     - +130 ps
-     - +265 ps
-     - ``u_est.prod_rr_q[1]`` to ``u_est.acc_re_q[39]``
+   * - ``svl_tloop`` (``bba268d``)
+     - 151,727 (21,512)
+     - +114 ps
+     - +235 ps
+     - ``u_est.prod_ri_q[1]`` to ``u_est.acc_im_q[39]``
      - ``make synth-unit UNIT=svl_tloop P=32``
-   * - ``svl_eq``
+   * - ``svl_eq`` (``8a68995``)
      - 2,542,838 (248,456), 39 macros
      - +81 ps
      - +6 ps
      - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1050]``
      - ``make synth-unit UNIT=svl_eq P=32``
-   * - ``svl_foe``
-     - 314,937 (24,532)
-     - -95 ps
-     - +7 ps
-     - ``u_est.est_q[0]`` to ``u_est.est_q[33]``
+   * - ``svl_foe`` (``b21abd3``)
+     - 324,237 (27,637)
+     - +14 ps
+     - +1 ps
+     - ``side1_q[4]`` to ``u_est.diff_q[31]``
      - ``make synth-unit UNIT=svl_foe P=32``
-   * - ``svl_cpr``
-     - 997,491 (216,300)
-     - -159 ps
-     - +85 ps
-     - ``g_pol[1].u_dpll.phase_o[458]`` to ``g_pol[1].u_rotate.rot_prod_q[2936]``
+   * - ``svl_cpr`` (``3cf90e2``)
+     - 1,004,512 (221,098)
+     - -65 ps
+     - +94 ps
+     - ``g_pol[0].u_dpll.u_loop.freq_o[1]`` to ``g_pol[0].u_dpll.ramp_q[1239]``
      - ``make synth-unit UNIT=svl_cpr P=32``
-   * - ``svl_pilot``
+   * - ``svl_pilot`` (``8b67b09``)
      - 101,362 (36,868)
      - +308 ps
      - +419 ps
      - ``g_pol[1].u_search.pair_run_q[207]`` to ``g_pol[1].u_search.found_o``
      - ``make synth-unit UNIT=svl_pilot P=32``
-   * - ``svl_demap``
-     - 183,320 (18,747), 35 macros
-     - +130 ps
-     - +44 ps
-     - ``g_noise[0].u_noise.signal_q[0]`` to ``g_noise[0].u_noise.signal_q[26]``
+   * - ``svl_demap`` (``1299b80``)
+     - 183,250 (18,747), 35 macros
+     - +43 ps
+     - +51 ps
+     - ``g_noise[0].u_noise.signal_q[0]`` to ``g_noise[0].u_noise.signal_q[27]``
      - ``make synth-unit UNIT=svl_demap P=32``
    * - ``svl_regs``
      - 3,711 (962)
@@ -319,17 +325,21 @@ hold for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,514,591 cells, 1,155,432 of them
+The units and the glue add up to 7,544,937 cells, 1,169,319 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
-Two units miss the clock by the report slack.
+One unit misses the clock by the report slack.
 
-- ``svl_cpr``: the block-start phase of the DPLL fans out to the rotation
-  products of every lane (63 and 70 loads) ahead of the multiply (-159 ps).
-- ``svl_foe``: the update of the smoothed estimate, a subtract, a variable
-  shift and an add in one cycle (-95 ps), and the differential products of
-  the estimator (-89 ps).
+- ``svl_cpr``: the product ``(m+1)*f`` of the lane base (-65 ps), the
+  integral sum through the compares and the weighted lane terms (-50 ps) and
+  the integral step into the ramp frequency copies (-10 ps). The rotation,
+  which missed by 159 ps, now has 500 ps to spare.
+
+``svl_foe`` now meets the clock with 14 ps to spare, on the update of the
+difference between the window angle and the smoothed estimate. The estimate
+update itself, which missed by 95 ps, and the differential products (-89 ps)
+are no longer among the worst ends.
 
 ``svl_cd`` now meets the clock, on an FFT rotation. ``svl_fe`` meets it with
 36 ps to spare on a path from the configuration port into the fractional
@@ -339,28 +349,7 @@ that path has more margin there.
 The front end and the timing loop were run again at P = 32 on ``bba268d``,
 after the block sums of both units moved their valid and tag pipelines into
 the adder tree and the centroid integrator of the timing loop gained its leak.
-
-.. list-table::
-   :header-rows: 1
-
-   * - module
-     - cells (registers)
-     - report slack
-     - estimate slack
-     - worst path
-     - target
-   * - ``svl_fe``
-     - 531,603 (55,293)
-     - +36 ps
-     - +13 ps
-     - ``cfg_i[203]`` to ``g_frac[0].u_frac.early_q[1086]``
-     - ``make synth-unit UNIT=svl_fe P=32``
-   * - ``svl_tloop``
-     - 151,727 (21,512)
-     - +114 ps
-     - +235 ps
-     - ``u_est.prod_ri_q[1]`` to ``u_est.acc_im_q[39]``
-     - ``make synth-unit UNIT=svl_tloop P=32``
+The front end row above is that run, and so is the timing loop row.
 
 Both still meet the clock. The front end gives the same cell and register
 count as before, as expected for a change that only moves registers between
@@ -473,9 +462,9 @@ The following were not run, so no figure here stands for them.
   minutes and about 7 to 9.5 GB, and the machine's 24 GB are shared, so the
   whole design fits neither the memory nor the time at hand. The units and
   the glue above stand for it.
-- Units at P = 96, except ``svl_cpr``, ``svl_cpr_loop``, ``svl_pilot``,
-  ``svl_demap``, ``svl_fe`` and ``svl_interp``. ``svl_cpr_dpll`` was not run
-  again after its tag-driven ramp select moved into registers.
+- Units at P = 96, except ``svl_cpr``, ``svl_pilot``, ``svl_demap``,
+  ``svl_fe`` and ``svl_interp``. ``svl_cpr_loop`` alone was not run on
+  ``3cf90e2``.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
