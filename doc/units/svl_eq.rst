@@ -629,10 +629,12 @@ the errors of P symbols while the gradient delay stays at 16 updates.
      - all five pass, SNR 24.6 dB or more, dispersion 0.0067 or less, seed 75
        after one X restart and seed 77 after two
    * - ``test_convergence_reset_steps``
-     - 4000 blocks, every field at its reset value
-     - fails: seed 73 ends with both outputs on one polarization (X SNR
-       10.7 dB, dispersion 0.37)
+     - 4000 blocks, every field at the large build's reset value
+     - all five pass, SNR 26.8 dB or more, dispersion 0.0042 or less
 
-At the reset shift of 12 the X-only and joint CMA ring through the gradient
-delay at P = 96, so the large build is run with ``mu_cma_shift`` of 13 or 14.
-``make sim-verilator-eq96_seeds`` gives the same results.
+At the small build's shift of 12 the X-only and joint CMA ring through the
+gradient delay at P = 96, and even seed 73 (a 1.6 degree mix) ended with both
+outputs on one polarization (X SNR 10.7 dB, dispersion 0.37). The large
+build's reset steps are therefore one shift finer (``mu_cma_shift`` and
+``mu_dd_shift`` 13, ``mu_rde_shift`` 14). ``make sim-verilator-eq96_seeds``
+gave the same results for ``test_convergence_seeds``.
