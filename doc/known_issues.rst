@@ -14,23 +14,15 @@ Failing tests
   small build at the stated DPLL settings captures 0.025/T and no more, and
   its jitter penalty exceeds 0.3 dB at every point. The block-recursion pole
   at -1 described below is the cause. Figures are in ``doc/targets.rst``.
-- ``test_top_centroid.test_top_centroid_drift`` (``make sim-top_centroid``).
-  When the DGD moves slowly, the tap-centroid feedback of the timing loop
-  overshoots. The X centroid goes from -169 to +188 at ``CENT_SHIFT`` 5 (and
-  from -175 to +187 at 3) and stays there. The bias is a pure integral behind
-  the equalizer's own adaptation lag, and its gain and dead band are not yet
-  matched to that lag. ``TL_CENT.EN`` is 0 after reset.
 - ``test_tlock.test_relock_odd_parity`` at P = 96 (``make sim-tlock96``).
   The relock at odd EB parity locks again after 17,563 symbols, but the RMS
-  timing error after it is 0.0205 UI against the 2% UI target. The P = 32
+  timing error after it is 0.0205 UI against the 2% UI target, and the
+  bit-true closed-loop model gives the same figure. The preload leaves about
+  0.045 UI of phase error and a small frequency error, the loop rings once,
+  and the measurement after lock covers only 289 blocks. In the model,
+  ``kp_shift`` 11 with ``ki_shift`` 11 gives 0.0194 UI, but these are the
+  reset gains of every large-build test, so they were not changed. The P = 32
   run passes.
-- ``test_top_qam96.test_top_16qam_large`` (``make sim-top_qam96``, long, not
-  in CI). 16QAM at P = 96 reaches timing lock and DD-LMS but no pilot lock
-  within 8,000 cycles. The cause has not been found.
-- ``test_eq_seeds.test_convergence_seeds`` (``make sim-eq96_seeds``, long, not
-  in CI). At P = 96 seed 75 reaches DD-LMS but is not converged after 1,100
-  blocks (X SNR 10.7 dB). Seeds 73 and 74 pass, and the test stops at the
-  first failure, so 76 and 77 were not run.
 - ``test_timing_sweep.test_sweep_300ppm_fast_jitter`` (``make timing-sweep``,
   long). With 0.05 UI of timing jitter at 1 MHz, ten times the requirement's
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
@@ -40,8 +32,6 @@ Failing tests
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
   listed as ``mutant:`` entries.
-- ``test_top_qam96.test_top_mode_switch_large`` (``make sim-top_qam96``,
-  long) fails with the 16QAM test at P = 96 above.
 
 Targets and conflicts
 ---------------------
@@ -71,34 +61,31 @@ Timing closure
 --------------
 
 Slow-corner synthesis of each unit alone (figures and targets in
-``doc/timing.rst``) still misses 3.125 ns in the report slack on these paths.
+``doc/timing.rst``) meets 3.125 ns in the report slack in every unit but one.
 
-- svl_eq at P = 32: -111 ps before the delay line was mapped to macros (the
-  FIR's complex multiply and rounding in one stage). With the macros, the
-  delay-line address registers drive the address pins of 39 macros with a
-  fan-out of 44 and the report slack falls to -2,289 ps. A registered copy of
-  the address per group of columns is the planned fix.
-- svl_cpr: -148 ps at P = 96 as a whole unit (the sin/cos table and product
-  of the output rotation, the integral sum, a constant product of the ramp
-  correction and ``kp_shift`` into the next block-start phase), -159 ps at
-  P = 32. svl_cpr_loop alone at P = 96: -45 ps after two attempts.
-- svl_foe: -95 ps (estimate update and differential products).
-- svl_pilot at P = 96: -47 ps (up to three pilots per block handled one after
-  the other in one cycle).
+- svl_cpr misses by 65 ps at P = 32 and by 95 ps at P = 96 as a whole unit
+  (``make synth-unit UNIT=svl_cpr P=32``, ``P=96``), down from -159 ps and
+  -172 ps. At P = 32 the paths left are the product ``(m+1)*f`` of the lane
+  base (-65 ps), the integral sum through the compares and the weighted lane
+  terms (-50 ps) and the ramp frequency copies (-10 ps). At P = 96 they are
+  the lane ramp (-95 ps), the next block-start phase from the ramp
+  correction (-63 ps), the lane phase and its table values (-62 ps) and the
+  integral sum (-54 ps). Four rewrites of these paths were run, and the one
+  that closed the lane ramp and the ramp correction lost more on the integral
+  sum (-192 ps at P = 96, -289 ps at P = 32), so it was withdrawn. Synthesis
+  builds the same long adds as ripple chains in some runs and as fast adders
+  in others, which makes further small rewrites unreliable. The one-clock
+  proportional loop at P = 96 is not among the paths that miss.
 - The whole design has not been synthesized as one run. Every unit plus the
-  top glue (``make synth-glue``) adds up to about 7.4 million cells and 74
-  macros at P = 32. svl_interp and svl_fe have not been synthesized at P = 96.
+  top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
+  macros at P = 32. At P = 96 only svl_cpr, svl_pilot, svl_demap, svl_fe and
+  svl_interp were synthesized, and all but svl_cpr meet.
 - Hold, the fast corner, layout (``make pnr``) and the equivalence check of
   netlists have not been run.
 
 Design limits
 -------------
 
-- Slip reach. A confirmed slip rewrites only the D = ceil(256/P) - 2 blocks
-  still in the pilot delay line (6 at P = 32, 1 at P = 96). The decoder
-  therefore sees at most one pilot period in the wrong quadrant only for
-  S <= 192 at P = 32 and S <= 96 at P = 96. Full reach would cost two more
-  cycles of pilot latency.
 - The CPR integral path uses the frequency of three blocks earlier, corrected
   linearly to the previous block. In the float model this costs 0.23 dB of
   extra peaking at P = 32 and Kp = 2^-5.
@@ -120,7 +107,13 @@ Design limits
 - 16QAM start-up depends on settings that differ from the reset values: a
   fixed-length X-only CMA phase (``EQ_CONV.CONV_COUNT`` 0) and a smoother
   frequency estimate (window 2^6, average 2^-5). One seed at the BER setting
-  never reaches a usable equalizer. The reset values suit QPSK.
+  never reaches a usable equalizer. The reset values suit QPSK. During the
+  16QAM start-up at P = 96 the pilot lock is found and lost once on five of
+  eight model seeds, which raises the pilot-loss interrupt before the link is
+  up (``make sim-top_qam_bittrue96`` shows it on seed 5).
+- The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
+  slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
+  The limit is documented, not enforced.
 - QPSK at 10.5 dB: one seed does not stay pilot-locked, and timing acquisition
   fails at 11 dB without a higher-SNR acquisition phase. The BER sweeps
   therefore acquire at 16 dB first.
@@ -147,10 +140,13 @@ Verification gaps
 - The 20-seed 45 degree start runs on the model in CI (``make sim-eq45``,
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
-- No test runs V&V enabled at a 0.1/T offset with the estimator off, and no
-  slip test puts an EB idle between the two confirming pilots.
-- Differential decoding is tested at the unit only. The quadrant-slip test at
-  the top runs in QPSK only.
+- No test runs V&V enabled at a 0.1/T offset with the estimator off.
+- The top-level slip tests force the slip by an exact quarter-turn step of
+  the received carrier, not by a phase-noise burst. In 16QAM the 2.5 T^2
+  dispersion compensation spreads the step, so up to 12 symbols before it may
+  be wrong (``make sim-top_slip_qam``).
+- Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
+  polarizations, not one per polarization.
 - The monitor and loss-of-signal bounds of ``test_top_frontend`` (2 dB of SNR,
   0.002/T of offset, 5 ppm, a few cycles of interrupt delay) are the
   testbench's own, because the specifications state none.
@@ -165,6 +161,7 @@ Verification gaps
   (row M10 mutates one).
 - The bit-true comparison of the chain model with the RTL covers one QPSK
   scenario (``make sim-top_bittrue``) and the BER setting
-  (``make sim-top_ber``) at P = 32. It takes the register block's outputs from
+  (``make sim-top_ber``) at P = 32, and the 16QAM start-up at P = 96 up to
+  pilot lock (``make sim-top_qam_bittrue96``, long, not in CI). It takes the register block's outputs from
   the RTL and does not compare the error return or the NCO ports at their own
   nets.
