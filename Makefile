@@ -24,12 +24,12 @@ include tools/synth.mk
 all: lint test elab
 
 # The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
-# all pass, then one closing count of all test results.
+# all pass, then one closing count of all test results. The large-build top is the
+# longest Verilator build, so it is named first and starts at once.
 ci:
-	$(MAKE) lint elab
-	$(MAKE) -k test formal; status=$$?; \
+	$(MAKE) -k $(BUILD)/verilator/svl_top_P96/.built lint elab test formal mutants mutants-equiv; \
+	  status=$$?; \
 	  $(MAKE) coverage-report || status=1; \
-	  $(MAKE) mutants mutants-equiv || status=1; \
 	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/sim/%/results.xml) \
 	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status

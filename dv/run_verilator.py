@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Build a design on Verilator once, or run one cocotb test module on a build."""
 import argparse
+import multiprocessing
 import os
 import sys
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 
@@ -23,6 +25,9 @@ def main():
     sys.path[:0] = [os.path.abspath("dv"), os.path.abspath("dv/tests")]
     runner = get_runner("verilator")
     if args.mode == "build":
+        # Verilator splits the model into one compile group per core, and the runner would
+        # otherwise compile only four of them at a time.
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = multiprocessing.cpu_count()
         params = dict(p.split("=", 1) for p in args.param)
         build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
                       "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",

@@ -68,10 +68,10 @@ clone, with 348 test results passed and 10 known failures.
 
 Long measurements run outside CI: `make timing-sweep`, `make cpr-capture`,
 `make cpr-jitter`, `make ber-sweep`, `make ber-sweep-16qam`,
-`make float-chain`, `make sim-eq45_sweep`, `make sim-eq96_seeds` and
-`make sim-top_qam96`. The CI set holds reduced versions of the timing, DPLL
+`make float-chain`, `make sim-eq45_sweep`, `make sim-eq96_seeds`,
+`make sim-top_qam96` and `make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing, DPLL
 and BER measurements (`timing_targets`, `cpr_targets`, `top_ber`), which fail
-on a missed target.
+on a missed target, and a shorter large-build 16QAM run (`top_qam96_short`).
 
 ## Measured results
 
@@ -84,11 +84,15 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | end-to-end QPSK (CD, 300 ppm, rotation, offset, phase noise, 16 dB) | hard decisions equal to the transmitted bits after lock | | `sim-top` |
 | end-to-end 16QAM (CD, 300 ppm, rotation, T/4 DGD, offset, phase noise) | 19,200 symbols per polarization equal to the transmitted ones; QPSK to 16QAM and back under traffic | | `sim-top_qam` |
 | end-to-end QPSK, large build | hard decisions equal to the transmitted bits after lock | | `sim-top96` |
+| end-to-end 16QAM, large build | 19,200 symbols per polarization equal, lock 1,776 cycles after the commit; QPSK to 16QAM and back under traffic | | `sim-top_qam96` (long), `sim-top_qam96_short` |
+| quadrant slip at the top, QPSK and 16QAM, S up to 256, across an EB idle | wrong decisions only from the slip to the first pilot after it | one pilot period | `sim-top_slip_reach`, `sim-top_slip_reach96`, `sim-top_slip_qam`, `sim-top_slip_idle` |
+| differential decoding with a quarter-turn slip | one wrong data symbol per polarization, pilots right | | `sim-top_diff` |
 | whole-chain penalty against the float twin at BER 1e-3, QPSK | -0.23 dB (twin 11.61 dB, chain 11.38 dB) | 0.5 dB | `ber-sweep` |
 | whole-chain penalty against the float twin at BER 1e-3, 16QAM | +0.40 dB (twin 18.97 dB, chain 19.37 dB) | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
-| ADC-to-LLR latency, EB excluded | 135 (small) and 130 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
+| large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
+| ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
 | timing recovery, 100 to 500 ppm with the jitter mask at 100 kHz, 1 MHz and 3 MHz, 5 seeds, 200,000 symbols | worst lock 12,512 symbols, worst RMS error 1.40% UI, no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep` |
 | CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
 | CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-cd_sqnr96` |
@@ -110,7 +114,8 @@ Verification beyond the tests, each run by `make ci`:
 | 30 deliberate RTL faults | 21 killed, 1 proved equivalent, 2 waived, 6 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
-(`make synth-unit`). Three units still miss the clock there (known issues).
+(`make synth-unit`). Every unit meets the clock there but `svl_cpr`, which
+misses by 65 ps (small build) and 95 ps (large build) (known issues).
 
 ## Known issues
 
