@@ -718,9 +718,9 @@ machine, so no test time is given for them.
    * - ``sim-pilot_sync96``
      - 9 of 9 pass
    * - ``sim-eq96_seeds`` (long)
-     - fails (known failure): seeds 73 and 74 converge (correlation 0.999,
-       SNR 26 dB), seed 75 reaches DD-LMS with X at correlation 0.96 and SNR
-       10.7 dB after 1,100 blocks, bit-exact with the model throughout
+     - 2 of 2 pass, bit-exact with the model: ``test_convergence_seeds``
+       (SNR 24.6 dB or more) and ``test_convergence_reset_steps`` at the
+       large build's reset steps (SNR 26.8 dB or more)
 
 The top-level slip tests gave these results on the small build and, for
 ``sim-top_slip_reach96``, the large build, with the pilot delay of
