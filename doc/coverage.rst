@@ -66,7 +66,8 @@ The list holds three kinds:
 
 - Constant functions. Functions called only with parameters (``frame_len``,
   ``lat_pilot``, ``lat_total``, the CD twiddle and bit-reversal helpers,
-  ``delay_coef``, ``initial_taps``) are evaluated at elaboration, so their
+  ``delay_coef``, ``initial_taps`` and the level counts of the CPR
+  carry-save tree) are evaluated at elaboration, so their
   lines never run in simulation.
 - Arms whose statement is a ``return``. Verilator 5.052 never increments the
   counter of a case item or ``if`` arm that consists of a ``return``. On a
@@ -85,7 +86,7 @@ Results
 -------
 
 The figures below come from the coverage report of one complete ``make ci``
-run from a clean clone, on the data of all 54 tests in ``TESTS``, both builds
+run from a clean clone, on the data of all 60 tests in ``TESTS``, both builds
 included.
 
 .. list-table::
@@ -104,39 +105,39 @@ included.
      - 100.0%
      - 31
    * - common
-     - 78/78
+     - 88/88
      - 100.0%
-     - 71/71
+     - 90/90
      - 100.0%
      - 0
    * - cpr
-     - 458/458
+     - 558/558
      - 100.0%
-     - 186/186
+     - 236/236
      - 100.0%
-     - 0
+     - 14
    * - demap
-     - 159/166
-     - 95.8%
-     - 103/106
+     - 163/170
+     - 95.9%
+     - 106/109
      - 97.2%
      - 0
    * - eq
-     - 354/358
+     - 360/364
      - 98.9%
      - 180/186
      - 96.8%
      - 5
    * - fe
-     - 178/180
+     - 176/178
      - 98.9%
-     - 161/161
+     - 143/143
      - 100.0%
      - 0
    * - foe
-     - 165/165
+     - 187/187
      - 100.0%
-     - 131/132
+     - 132/133
      - 99.2%
      - 258
    * - mon
@@ -146,11 +147,11 @@ included.
      - 98.2%
      - 0
    * - pilot
-     - 402/406
-     - 99.0%
-     - 259/264
-     - 98.1%
-     - 0
+     - 450/450
+     - 100.0%
+     - 286/292
+     - 97.9%
+     - 5
    * - regs
      - 284/287
      - 99.0%
@@ -158,9 +159,9 @@ included.
      - 100.0%
      - 0
    * - timing
-     - 339/343
+     - 337/341
      - 98.8%
-     - 286/288
+     - 285/287
      - 99.3%
      - 0
    * - top (``svl_top``, ``svl_pkg``)
@@ -170,11 +171,11 @@ included.
      - 100.0%
      - 7
    * - total
-     - 2650/2675
-     - 99.1%
-     - 1535/1553
+     - 2836/2857
+     - 99.3%
+     - 1616/1635
      - 98.8%
-     - 301
+     - 320
 
 Line and branch rates meet the 90% target in every unit. The missed points
 are listed in ``report.txt``. Most are of these kinds:

@@ -63,8 +63,8 @@ simulator of record and on Verilator), `formal`, the coverage report and the
 mutants. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
-`tools/README.rst`. On an 8-core machine `.ci/run` took 1,594 s from a clean
-clone, with 348 test results passed and 10 known failures.
+`tools/README.rst`. On an 8-core machine `.ci/run` took 1,390 s from a clean
+clone, with 370 test results passed and 8 known failures.
 
 Long measurements run outside CI: `make timing-sweep`, `make cpr-capture`,
 `make cpr-jitter`, `make ber-sweep`, `make ber-sweep-16qam`,
@@ -109,7 +109,7 @@ Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, all tests | 99.1% of lines and 98.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, all tests | 99.3% of lines and 98.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
 | 30 deliberate RTL faults | 21 killed, 1 proved equivalent, 2 waived, 6 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
