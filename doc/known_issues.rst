@@ -141,6 +141,9 @@ Verification gaps
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
+- ``make ci`` took 1,390 s on 8 cores, and its longest step is the 20-minute
+  compile of the large-build Verilator model. It has not been run on 2 cores,
+  where it would likely exceed 30 minutes.
 - The top-level slip tests force the slip by an exact quarter-turn step of
   the received carrier, not by a phase-noise burst. In 16QAM the 2.5 T^2
   dispersion compensation spreads the step, so up to 12 symbols before it may
