@@ -176,33 +176,36 @@ module svl_cpr_loop
     middle_count = '0;
     alt_count    = '0;
     for (int k = 0; k < P; k++) begin
-      logic [QW-1:0] lane_threshold;
       logic below;
       logic below_alt;
-      logic [LANE_W-1:0] term;
-      lane_threshold = threshold;
-      below = less_than(low_q[k], lane_threshold);
-      below_alt = middle_q[k] && less_than(low_q[k], lane_threshold ^ QW'(HALF_TURN));
+      below = less_than(low_q[k], threshold);
+      below_alt = middle_q[k] && less_than(low_q[k], threshold ^ QW'(HALF_TURN));
+
+      // The weighted term is chosen among constants, so no product follows the compares.
       case ({
         middle_q[k], below, below_alt
       })
-        3'b010, 3'b111: term = LANE_W'(1 << QW);
-        3'b110: term = LANE_W'((1 << QW) - MID_SPAN);
-        3'b101: term = LANE_W'(MID_SPAN);
-        default: term = '0;
+        3'b010, 3'b111: begin
+          lane_term[k] = COUNT_SUM_W'(1 << QW);
+          lane_weighted[k] = WEIGHT_SUM_W'((1 << QW) * (P - 1 - k));
+        end
+        3'b110: begin
+          lane_term[k] = COUNT_SUM_W'((1 << QW) - MID_SPAN);
+          lane_weighted[k] = WEIGHT_SUM_W'(((1 << QW) - MID_SPAN) * (P - 1 - k));
+        end
+        3'b101: begin
+          lane_term[k] = COUNT_SUM_W'(MID_SPAN);
+          lane_weighted[k] = WEIGHT_SUM_W'(MID_SPAN * (P - 1 - k));
+        end
+        default: begin
+          lane_term[k] = '0;
+          lane_weighted[k] = '0;
+        end
       endcase
-      lane_term[k] = COUNT_SUM_W'(term);
+
       below_count = below_count + COUNT_W'(below);
       middle_count = middle_count + COUNT_W'(middle_q[k] && below);
       alt_count = alt_count + COUNT_W'(below_alt);
-      case ({
-        middle_q[k], below, below_alt
-      })
-        3'b010, 3'b111: lane_weighted[k] = WEIGHT_SUM_W'((1 << QW) * (P - 1 - k));
-        3'b110: lane_weighted[k] = WEIGHT_SUM_W'(((1 << QW) - MID_SPAN) * (P - 1 - k));
-        3'b101: lane_weighted[k] = WEIGHT_SUM_W'(MID_SPAN * (P - 1 - k));
-        default: lane_weighted[k] = '0;
-      endcase
     end
     span_half = threshold[QW-1] ? '0 : span_q;
   end

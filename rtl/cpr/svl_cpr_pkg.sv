@@ -346,37 +346,8 @@ package svl_cpr_pkg;
     logic signed [TRIG_W-1:0] sin;
   } trig_t;
 
-  // Table entry of a ten-bit index, a quarter wave per 256 steps.
-  function automatic trig_t trig_table(logic [TABLE_INDEX_W-1:0] index);
-    logic  [7:0] offset;
-    int          near;
-    int          far;
-    trig_t       result;
-    offset = index[7:0];
-    near = SIN_TABLE[int'(offset)];
-    far = SIN_TABLE[256-int'(offset)];
-    unique case (index[9:8])
-      2'd0: begin
-        result.cos = TRIG_W'(far);
-        result.sin = TRIG_W'(near);
-      end
-      2'd1: begin
-        result.cos = TRIG_W'(-near);
-        result.sin = TRIG_W'(far);
-      end
-      2'd2: begin
-        result.cos = TRIG_W'(-far);
-        result.sin = TRIG_W'(-near);
-      end
-      default: begin
-        result.cos = TRIG_W'(near);
-        result.sin = TRIG_W'(-far);
-      end
-    endcase
-    return result;
-  endfunction
-
-  // The same entry as magnitudes and signs, so no negation follows the table.
+  // Table entry of a ten-bit index, a quarter wave per 256 steps, as magnitudes
+  // and signs, so no negation follows the table.
   typedef struct packed {
     logic              cos_neg;
     logic [TRIG_W-2:0] cos_mag;
@@ -396,6 +367,16 @@ package svl_cpr_pkg;
     result.sin_mag = index[8] ? far : near;
     result.cos_neg = index[9] ^ index[8];
     result.sin_neg = index[9];
+    return result;
+  endfunction
+
+  // The same entry as signed values
+  function automatic trig_t trig_table(logic [TABLE_INDEX_W-1:0] index);
+    trig_split_t split;
+    trig_t result;
+    split = trig_split(index);
+    result.cos = split.cos_neg ? -TRIG_W'(split.cos_mag) : TRIG_W'(split.cos_mag);
+    result.sin = split.sin_neg ? -TRIG_W'(split.sin_mag) : TRIG_W'(split.sin_mag);
     return result;
   endfunction
 
