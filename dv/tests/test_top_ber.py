@@ -1,31 +1,21 @@
 from dataclasses import replace
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
-from chan import channel
 from tb import ber
-from tb.scenario import program, top_p
-from tb.top_env import TopEnv
+from tb.scenario import program
 from model.chain import ChainModel
-from test_top_bittrue import (Recorder, check_counts, first_back_mismatch, first_front_mismatch, model_inputs,
-                              save_record)
+from test_top_bittrue import (check_counts, first_back_mismatch, first_front_mismatch, model_inputs, save_record,
+                              start_recorded, stop_recording)
 
 QPSK_LIMIT_DB = 0.5
 QAM16_LIMIT_DB = 1.0
 
 
 async def record_chain(dut, s, cycles):
-    p = top_p(dut)
-    env = TopEnv(dut, p, seed=s.seed)
-    chan_out = channel.run(ber.channel_config(s), s.blocks, seed=s.seed)
-    rec = Recorder(dut)
-    await env.start()
-    env.load(chan_out)
-    await program(env, s)
+    env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
     await env.clocks(cycles)
-    rec.running = False
-    await RisingEdge(dut.clk_i)
+    await stop_recording(dut, rec)
     return env, rec
 
 

@@ -293,14 +293,25 @@ def compare(rec, p, log):
     return front, back, got, want
 
 
-async def run_scenario(dut, s):
-    p = top_p(dut)
-    env = TopEnv(dut, p, seed=s.seed)
-    chan_out = channel.run(channel_config(p, s), s.blocks, seed=s.seed)
+async def start_recorded(dut, s, config, setup):
+    """Start the top on the channel of `config` with every boundary recorded, and program it with
+    `setup(env, s)`."""
+    env = TopEnv(dut, top_p(dut), seed=s.seed)
+    chan_out = channel.run(config, s.blocks, seed=s.seed)
     rec = Recorder(dut)
     await env.start()
     env.load(chan_out)
-    await program(env, s)
+    await setup(env, s)
+    return env, rec
+
+
+async def stop_recording(dut, rec):
+    rec.running = False
+    await RisingEdge(dut.clk_i)
+
+
+async def run_scenario(dut, s):
+    env, rec = await start_recorded(dut, s, channel_config(top_p(dut), s), program)
     await env.clocks(RUN_CYCLES)
 
     # Second epoch: 16QAM, lane deskew, faster FE loops, V&V with the longer integral path, a faster noise average
@@ -321,8 +332,7 @@ async def run_scenario(dut, s):
         await env.clocks(length)
         env.sink.pause = False
     await env.clocks(start + SECOND_CYCLES - env.cycle)
-    rec.running = False
-    await RisingEdge(dut.clk_i)
+    await stop_recording(dut, rec)
     return env, rec
 
 

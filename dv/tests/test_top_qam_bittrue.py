@@ -1,10 +1,7 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 
-from chan import channel
 from tb.scenario import top_p
-from tb.top_env import TopEnv
-from test_top_bittrue import Recorder, compare, save_record
+from test_top_bittrue import compare, save_record, start_recorded, stop_recording
 from test_top_qam import QamSettings, channel_config, configure
 
 RUN_CYCLES = 1900  # after the relock: both CMA phases, RDE and the first DD-LMS updates
@@ -17,15 +14,9 @@ async def test_qam_start_bittrue(dut):
     log = dut._log
     p = top_p(dut)
     s = QamSettings(blocks=3000)
-    env = TopEnv(dut, p, seed=s.seed)
-    chan_out = channel.run(channel_config(p, s), s.blocks, seed=s.seed)
-    rec = Recorder(dut)
-    await env.start()
-    env.load(chan_out)
-    await configure(env, s)
+    env, rec = await start_recorded(dut, s, channel_config(p, s), configure)
     await env.clocks(RUN_CYCLES)
-    rec.running = False
-    await RisingEdge(dut.clk_i)
+    await stop_recording(dut, rec)
     log.info("recorded %d cycles, saved to %s", len(rec), save_record(rec))
 
     front, back, got, want = compare(rec, p, log)
