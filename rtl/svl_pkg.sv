@@ -157,6 +157,7 @@ package svl_pkg;
     logic        cent_en;
     logic [4:0]  cent_shift;     // tap-centroid gain 2**-cent_shift
     logic [7:0]  cent_dead;      // tap-centroid dead band
+    logic [15:0] acq_timeout;    // blocks without lock that restart acquisition, 0 never
   } cfg_tl_t;
 
   typedef struct packed {
@@ -187,6 +188,11 @@ package svl_pkg;
     logic [3:0] kp_shift;  // Kp = 2**-kp_shift
     logic [4:0] ki_shift;  // Ki = 2**-ki_shift
     logic       l2;        // integral latency L = 2P instead of P
+    logic        aid_en;         // frequency-aided pull-in
+    logic [3:0]  aid_shift;      // aid gain 2**-aid_shift
+    logic [7:0]  aid_count;      // blocks on one side of the threshold that switch the aid
+    logic [15:0] aid_thresh;     // residual frequency threshold of the aid gate
+    logic [15:0] nolock_blocks;  // blocks without lock that clear the frequency, 0 never
   } cfg_cpr_t;
 
   typedef struct packed {
@@ -225,6 +231,7 @@ package svl_pkg;
     logic               lock;
     logic signed [31:0] freq;         // loop integrator
     logic [15:0]        lock_metric;
+    logic               acq_restart;  // acquisition time-out pulse, restarts the loops behind
   } stat_tl_t;
 
   typedef struct packed {
@@ -247,6 +254,7 @@ package svl_pkg;
 
   typedef struct packed {
     logic signed [1:0][PHASE_W-1:0] freq;  // integral path per polarization
+    logic [1:0]                     lock;  // aid off, per polarization
   } stat_cpr_t;
 
   typedef struct packed {
@@ -277,6 +285,8 @@ package svl_pkg;
     logic [7:0]        los_count;
     logic [7:0]        tl_loss_count;
     logic [7:0]        pilot_loss_count;
+    logic [7:0]        tl_restart_count;  // acquisition time-outs
+    logic [7:0]        cpr_loss_count;
   } mon_snap_t;
 
   // INTERRUPT SOURCES
@@ -284,8 +294,9 @@ package svl_pkg;
     IRQ_DROP       = 0,
     IRQ_PILOT_LOSS = 1,
     IRQ_TL_LOSS    = 2,
-    IRQ_LOS        = 3
+    IRQ_LOS        = 3,
+    IRQ_CPR_LOSS   = 4
   } irq_e;
-  localparam int IRQ_N = 4;
+  localparam int IRQ_N = 5;
 
 endpackage

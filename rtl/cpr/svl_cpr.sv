@@ -230,6 +230,7 @@ module svl_cpr
   assign err_side_o.valid = tag[ST_ERR_OUT].side.valid;
   assign err_side_o.epoch = tag[ST_ERR_OUT].side.epoch;
   assign err_phase_o = tag[ST_ERR_OUT].phase;
+  assign stat_o.lock = '0;
 
   // ASSERTIONS
   `SVL_ASSERT_INIT(a_lanes, P % 4 == 0 && P >= 2 * VV_HALF_MAX)

@@ -346,7 +346,13 @@ module svl_tloop
     end
   end
 
-  assign stat_o = '{acq_done: acq_done_q, lock: lock_q, freq: integ_q, lock_metric: metric_q};
+  assign stat_o = '{
+      acq_done: acq_done_q,
+      lock: lock_q,
+      freq: integ_q,
+      lock_metric: metric_q,
+      acq_restart: 1'b0
+  };
 
   // TAP CENTROID
   // The equalizer needs time after lock to converge, so the first pulses are
