@@ -25,7 +25,8 @@ Ports
      - restart acquisition, configuration untouched
    * - ``cfg_i``
      - ``cfg_tl_t``
-     - ``acq_en``, ``acq_log2``, ``kp_shift``, ``ki_shift``
+     - ``acq_en``, ``acq_log2``, ``kp_shift``, ``ki_shift``, ``acq_timeout``
+       and the lock and centroid fields
    * - ``cd_x_i``, ``cd_y_i``, ``cd_side_i``
      - ``smp_t [2P]``, ``side_t``
      - CD output, the interpolator's input in the same cycle
@@ -49,7 +50,7 @@ Ports
      - preloaded position, valid with ``nco_load_o``
    * - ``stat_o``
      - ``stat_tl_t``
-     - ``acq_done``, ``lock``, ``freq``, ``lock_metric``
+     - ``acq_done``, ``lock``, ``freq``, ``lock_metric``, ``acq_restart``
 
 Gardner detector
 ----------------
@@ -275,13 +276,17 @@ The restart can be held high for any number of cycles, as the top level does
 during loss of signal. Every cycle of it has the effect above, so
 ``nco_delta_o`` stays 0 and the interpolator steps by exactly one input sample
 per output, with no skip and a frozen NCO position. Acquisition starts from
-START with the first valid CD block after the last restart cycle. Reset does the same, and also clears the
-history and the working copy.
+START with the first valid CD block after the last restart cycle. Reset does
+the same, and also clears the history and the working copy.
+
+The acquisition time-out (below) restarts the loop in the same way from
+inside, in the cycle of its ``stat_o.acq_restart`` pulse.
 
 Configuration
 -------------
 
-The loop keeps two working copies. ``acq_en`` and ``acq_log2`` reload from
+The loop keeps two working copies. ``acq_en``, ``acq_log2`` and
+``acq_timeout`` reload from
 ``cfg_i`` on the first valid CD block after reset and on every valid CD block
 whose epoch differs from the copy's epoch. ``kp_shift`` and ``ki_shift`` do the
 same on the EB stream, and a block's loop update uses the gains of its own
@@ -328,6 +333,9 @@ Recommended reset values:
    * - ``cent_dead``
      - 128
      - 128
+   * - ``acq_timeout``
+     - 1024
+     - 384
 
 They serve 100, 300 and 500 ppm alike, since the preload removes the offset.
 The large build takes a shorter window because a block holds three times as
@@ -401,6 +409,74 @@ inside the 20,000-symbol lock limit.
 Loss of signal drops lock through the restart that the top level holds while
 LOS is set. Without that restart a vanished input is still detected, because
 the next window reads 65535 or about 0.5.
+
+Acquisition time-out
+--------------------
+
+An acquisition that has not reached lock within ``acq_timeout`` valid CD
+blocks is started again by the loop itself, and this repeats until lock. A
+start on a channel that is too noisy to acquire (seen at -3 dB and 4 dB SNR)
+therefore locks once the channel clears, with no relock from software. Every
+such restart shows as a one-cycle pulse on ``stat_o.acq_restart``. The top ORs
+the pulse into the restart of the units behind the EB, as it does for a relock,
+and the monitor counts it.
+
+The time-out is armed by reset, by every cycle of ``restart_i`` and by its own
+pulse. It is disarmed in the first cycle in which ``stat_o.lock`` is high and
+stays disarmed until the next restart. A loss of lock after the loop has
+locked is reported through the loss-of-lock interrupt and never starts
+acquisition by itself, because a slowly moving DGD can drop the lock for a few
+hundred cycles while the loop still tracks, and a restart there would throw
+away the state of every loop behind the EB.
+
+The count ``N`` is 16 bits wide and saturates at 65535. With ``T`` the
+``acq_timeout`` of the CD working copy (the value of the block's own epoch
+when a valid CD block in that cycle reloads the copy), each cycle c does the
+first of the following that applies:
+
+- If ``restart_i`` is high in c, ``stat_o.acq_restart`` is high in c or
+  ``stat_o.lock`` is high in c, ``N`` becomes 0.
+- If the time-out is armed and a valid CD block is on ``cd_x_i`` in c, ``N``
+  becomes ``min(N + 1, 65535)``. When ``T`` is not 0 and the new ``N`` is ``T``
+  or more, ``N`` becomes 0 instead and ``stat_o.acq_restart`` is high in
+  cycle c + 1.
+- Otherwise ``N`` holds.
+
+Invalid CD cycles neither count nor clear. Every valid CD block counts, in
+every state, so ``T`` covers the discarded blocks, the estimator window, the
+hold and the tracking up to the end of the first lock window that reports
+lock.
+
+In the cycle r in which ``stat_o.acq_restart`` is high the loop does exactly
+what ``restart_i`` high in cycle r does (see Restart and reset). The CD block
+of cycle r is therefore not counted, and block n = 0 of the new acquisition is
+the first valid CD block after r. With every CD block valid the pulses are
+``T + 1`` cycles apart.
+
+Interaction with the other restarts and with configuration:
+
+- ``restart_i`` high in the cycle of the pulse acts with it as one restart,
+  and the pulse still shows. ``restart_i`` high in cycle c stops the block of
+  cycle c from counting, so no pulse follows in c + 1.
+- While ``restart_i`` is held high (loss of signal at the top level) ``N``
+  stays 0 and no pulse occurs. Counting starts with the first valid CD block
+  after the last restart cycle, as after a relock.
+- A restart (``restart_i`` or the pulse) and a high ``stat_o.lock`` in the
+  same cycle leave the time-out armed, because the restart drops the lock. So
+  a lock that rises in the cycle of the pulse shows for that one cycle only.
+- The time-out acts whatever ``acq_en`` is. With ``acq_en`` low a time-out
+  returns the loop to tracking from ``I = 0``.
+- A commit that lowers ``T`` to the current count or below times out on the
+  next counted block. ``T = 0`` never times out.
+
+``T`` must exceed the time the loop needs to report lock, which is the
+acquisition (16 + 2 + 2^acq_log2 blocks and the hold) plus at least one lock
+window of 2^lock_win_log2 used blocks. A smaller ``T`` restarts the loop before
+any lock window can end, so the loop never locks. The reset values, 1,024
+blocks (32,768 symbols) in the small build and 384 blocks (36,864 symbols) in
+the large build, leave room for every acquisition that locks within the
+20,000-symbol limit, and for a few lock windows after it, so a slow but
+successful acquisition is never cut short.
 
 Tap centroid
 ------------
@@ -481,6 +557,7 @@ Status
 ``stat_o.freq`` is ``I``, ``stat_o.acq_done`` rises with the preload pulse,
 and ``stat_o.lock`` and ``stat_o.lock_metric`` come from the lock detector.
 All fall or return to their reset values on restart and reset.
+``stat_o.acq_restart`` is the time-out pulse, low after reset.
 
 Results
 -------
