@@ -53,7 +53,8 @@ module svl_tloop
   // Acquisition fields follow the CD stream and loop gains the EB stream, each
   // reloaded on the first valid block of a new epoch.
   logic acq_en_q, est_epoch_q, est_loaded_q;
-  logic [3:0] acq_log2_q;
+  logic [ 3:0] acq_log2_q;
+  logic [15:0] acq_timeout_q;
   logic [GAIN_W-1:0] kp_shift_q, ki_shift_q;
   logic [3:0] lock_win_log2_q;
   logic [15:0] lock_on_q, lock_off_q;
@@ -64,6 +65,7 @@ module svl_tloop
   logic est_reload, loop_reload;
   logic acq_en;
   logic [3:0] acq_log2;
+  logic [15:0] acq_timeout;
   logic [GAIN_W-1:0] kp_shift, ki_shift;
   logic [3:0] lock_win_log2;
   logic [15:0] lock_on, lock_off;
@@ -72,6 +74,7 @@ module svl_tloop
   assign loop_reload = eb_side_i.valid && (!loop_loaded_q || eb_side_i.epoch != loop_epoch_q);
   assign acq_en = est_reload ? cfg_i.acq_en : acq_en_q;
   assign acq_log2 = est_reload ? cfg_i.acq_log2 : acq_log2_q;
+  assign acq_timeout = est_reload ? cfg_i.acq_timeout : acq_timeout_q;
   assign kp_shift = loop_reload ? cfg_i.kp_shift : kp_shift_q;
   assign ki_shift = loop_reload ? cfg_i.ki_shift : ki_shift_q;
   assign lock_win_log2 = loop_reload ? cfg_i.lock_win_log2 : lock_win_log2_q;
@@ -82,6 +85,7 @@ module svl_tloop
     if (!rst_ni) begin
       acq_en_q        <= 1'b0;
       acq_log2_q      <= '0;
+      acq_timeout_q   <= '0;
       est_epoch_q     <= 1'b0;
       est_loaded_q    <= 1'b0;
       kp_shift_q      <= '0;
@@ -96,10 +100,11 @@ module svl_tloop
       loop_loaded_q   <= 1'b0;
     end else begin
       if (est_reload) begin
-        acq_en_q     <= cfg_i.acq_en;
-        acq_log2_q   <= cfg_i.acq_log2;
-        est_epoch_q  <= cd_side_i.epoch;
-        est_loaded_q <= 1'b1;
+        acq_en_q      <= cfg_i.acq_en;
+        acq_log2_q    <= cfg_i.acq_log2;
+        acq_timeout_q <= cfg_i.acq_timeout;
+        est_epoch_q   <= cd_side_i.epoch;
+        est_loaded_q  <= 1'b1;
       end
       if (loop_reload) begin
         kp_shift_q    <= cfg_i.kp_shift;
@@ -116,6 +121,12 @@ module svl_tloop
     end
   end
 
+  // RESTART
+  // The time-out pulse restarts the loop exactly as restart_i does.
+  logic restart, acq_restart_q;
+
+  assign restart = restart_i || acq_restart_q;
+
   // ESTIMATOR
   logic est_count, est_last, est_done;
   logic [STEP_W-1:0] est_delta;
@@ -128,7 +139,7 @@ module svl_tloop
   ) u_est (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (restart_i),
+      .clear_i   (restart),
       .count_i   (est_count),
       .acq_log2_i(acq_log2),
       .x_i       (cd_x_i),
@@ -150,7 +161,7 @@ module svl_tloop
   ) u_ted (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (restart_i),
+      .clear_i   (restart),
       .x_i       (eb_x_i),
       .y_i       (eb_y_i),
       .valid_i   (eb_side_i.valid),
@@ -173,7 +184,7 @@ module svl_tloop
     if (!rst_ni) begin
       state_q <= ST_START;
       hold_q  <= '0;
-    end else if (restart_i) begin
+    end else if (restart) begin
       state_q <= ST_START;
       hold_q  <= '0;
     end else begin
@@ -229,7 +240,7 @@ module svl_tloop
     if (!rst_ni) begin
       use1_q <= 1'b0;
       use2_q <= 1'b0;
-    end else if (restart_i) begin
+    end else if (restart) begin
       use1_q <= 1'b0;
       use2_q <= 1'b0;
     end else begin
@@ -245,7 +256,7 @@ module svl_tloop
     if (!rst_ni) begin
       integ_q <= '0;
       delta_q <= '0;
-    end else if (restart_i) begin
+    end else if (restart) begin
       integ_q <= '0;
       delta_q <= '0;
     end else if (preload) begin
@@ -284,7 +295,7 @@ module svl_tloop
       load_q  <= 1'b0;
       phase_q <= '0;
     end else begin
-      load_q <= preload && !restart_i;
+      load_q <= preload && !restart;
       if (preload) begin
         // Odd parity: output 0 lands on an odd EB position, so it is moved to
         // a midpoint one input sample later.
@@ -305,7 +316,7 @@ module svl_tloop
   ) u_lock (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (restart_i),
+      .clear_i       (restart),
       .x_i           (eb_x_i),
       .y_i           (eb_y_i),
       .use_i         (eb_side_i.valid && state_q == ST_TRACK),
@@ -327,7 +338,7 @@ module svl_tloop
       acq_done_q <= 1'b0;
       lock_q     <= 1'b0;
       metric_q   <= '1;
-    end else if (restart_i) begin
+    end else if (restart) begin
       acq_done_q <= 1'b0;
       lock_q     <= 1'b0;
       metric_q   <= '1;
@@ -347,12 +358,47 @@ module svl_tloop
   end
 
   assign stat_o = '{
-      acq_done: acq_done_q,
-      lock: lock_q,
-      freq: integ_q,
-      lock_metric: metric_q,
-      acq_restart: 1'b0
-  };
+          acq_done: acq_done_q,
+          lock: lock_q,
+          freq: integ_q,
+          lock_metric: metric_q,
+          acq_restart: acq_restart_q
+      };
+
+  // ACQUISITION TIME-OUT
+  // Armed from every restart until the first cycle with lock high. A later
+  // loss of lock is left to software, so a lock that dips while the loop still
+  // tracks never drops the loops behind the EB.
+  logic timeout_armed_q;
+  logic [15:0] timeout_count_q;
+  logic [15:0] timeout_next;
+  logic timeout_fire;
+
+  assign timeout_next = timeout_count_q + 16'(timeout_count_q != '1);
+  assign timeout_fire = !restart && !lock_q && timeout_armed_q && cd_side_i.valid
+      && acq_timeout != '0 && timeout_next >= acq_timeout;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_armed_q <= 1'b1;
+      timeout_count_q <= '0;
+      acq_restart_q   <= 1'b0;
+    end else begin
+      acq_restart_q <= timeout_fire;
+
+      if (restart) begin
+        timeout_armed_q <= 1'b1;
+      end else if (lock_q) begin
+        timeout_armed_q <= 1'b0;
+      end
+
+      if (restart || lock_q || timeout_fire) begin
+        timeout_count_q <= '0;
+      end else if (timeout_armed_q && cd_side_i.valid) begin
+        timeout_count_q <= timeout_next;
+      end
+    end
+  end
 
   // TAP CENTROID
   // The equalizer needs time after lock to converge, so the first pulses are
@@ -404,15 +450,15 @@ module svl_tloop
       cent_acc_q   <= '0;
       bias_q       <= '0;
     end else begin
-      if (restart_i || !lock_q) begin
+      if (restart || !lock_q) begin
         settle_q <= '0;
       end else if (centroid_valid_i && settle_q != $bits(settle_q)'(CENT_SETTLE)) begin
         settle_q <= settle_q + 1'b1;
       end
 
-      cent_pulse_q <= centroid_valid_i && cent_en_q && !restart_i;
+      cent_pulse_q <= centroid_valid_i && cent_en_q && !restart;
 
-      if (restart_i || !cent_en_q) begin
+      if (restart || !cent_en_q) begin
         cent_acc_q <= '0;
       end else if (cent_pulse_q) begin
         if (cent_next > (CENT_W + 1)'(CENT_MAX)) cent_acc_q <= CENT_MAX;
@@ -430,9 +476,11 @@ module svl_tloop
   `SVL_ASSERT(a_delta_range, delta_q <= STEP_W'(STEP_MAX), clk_i, rst_ni)
   `SVL_ASSERT(a_integ_range, integ_q >= 0 && integ_q <= INTEG_MAX, clk_i, rst_ni)
   `SVL_ASSERT(a_load_pulse, nco_load_o |=> !nco_load_o, clk_i, rst_ni)
+  `SVL_ASSERT(a_timeout_pulse, stat_o.acq_restart |=> !stat_o.acq_restart, clk_i, rst_ni)
+  `SVL_ASSERT(a_timeout_unlocked, stat_o.acq_restart |-> !$past(lock_q), clk_i, rst_ni)
   `SVL_ASSERT(a_quiet_acq, state_q inside {ST_START, ST_ACQ, ST_SOLVE} |-> delta_q == '0, clk_i,
               rst_ni)
-  `SVL_ASSERT(a_use_track, !ted_use || state_q == ST_TRACK || restart_i, clk_i, rst_ni)
+  `SVL_ASSERT(a_use_track, !ted_use || state_q == ST_TRACK || restart, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_outputs_known, {nco_delta_o, nco_load_o, stat_o}, clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_log2, $bits(cfg_i.acq_log2) == 4)
 
