@@ -74,7 +74,7 @@ without touching the configuration, the pipelines or the latency. It may meet a
 pending commit. The two are independent and both complete.
 
 A write of 1 to ``CTRL.SNAPSHOT`` captures every status register (0x100 to
-0x15C) at the end of that access cycle, so multi-word values read afterwards
+0x160) at the end of that access cycle, so multi-word values read afterwards
 belong to one cycle and a read in the next transfer returns them. The snapshot
 takes each unit's status as it stands during the access cycle. An event that
 updates a unit counter at the end of that cycle is not in the snapshot but is
@@ -91,8 +91,10 @@ The monitor derives three kinds of values from the unit status.
 
 - ``SNAP_SNR`` holds the SNR of each polarization in steps of 0.25 dB,
   computed from the demapper's signal and noise estimates without a divide.
-- ``SNAP_EVENTS`` counts LOS entries, timing-lock losses and pilot-lock losses
-  since reset. Each count saturates at 255 and is cleared only by reset.
+- ``SNAP_EVENTS`` counts LOS entries, timing-lock losses, pilot-lock losses
+  and timing acquisition time-outs since reset, and ``SNAP_CPR_LOCK`` counts
+  carrier-lock losses. Each count saturates at 255 and is cleared only by
+  reset.
 - The interrupt events below.
 
 The SNR of one polarization is computed from the signal estimate S and the
@@ -140,10 +142,15 @@ is also set in ``IRQ_ENABLE``, one cycle after the status bit.
    * - 3
      - LOS
      - loss of signal was detected (``STATUS.LOS`` rose)
+   * - 4
+     - CPR_LOSS
+     - carrier lock of either polarization was lost (``STATUS.CPR_LOCK_X`` or
+       ``CPR_LOCK_Y`` fell)
 
-A relock and a loss of signal both restart the timing loop and the pilot
-search, so either can also set TL_LOSS and PILOT_LOSS when the loops were
-locked.
+A relock and a loss of signal both restart the timing loop, the carrier
+recovery and the pilot search, so either can also set TL_LOSS, CPR_LOSS and
+PILOT_LOSS when the loops were locked. A timing acquisition time-out restarts
+the carrier recovery and the pilot search in the same way.
 
 Register map
 ------------
@@ -181,17 +188,17 @@ Register map
      - RO
      - 0
      - COMMIT_PENDING 0, SWAP_PENDING 1, ACTIVE_BANK 2, BANK_IN_USE 3, EPOCH 4,
-       LOS 5
+       LOS 5, CPR_LOCK_X 6, CPR_LOCK_Y 7
    * - 0x018
      - IRQ_STATUS
      - W1C
      - 0
-     - sources 3:0
+     - sources 4:0
    * - 0x01C
      - IRQ_ENABLE
      - RW
      - 0
-     - enables 3:0 (not a shadow register, takes effect at once)
+     - enables 4:0 (not a shadow register, takes effect at once)
    * - 0x040
      - MODE
      - RW
@@ -313,6 +320,21 @@ Register map
      - RW
      - see below
      - CORR_THRESH 15:0
+   * - 0x0A0
+     - CPR_AID
+     - RW
+     - see below
+     - AID_EN 0, AID_SHIFT 7:4, AID_COUNT 15:8, AID_THRESH 31:16
+   * - 0x0A4
+     - CPR_NOLOCK
+     - RW
+     - see below
+     - NOLOCK_BLOCKS 15:0
+   * - 0x0A8
+     - TL_ACQ
+     - RW
+     - see below
+     - TIMEOUT 15:0
    * - 0x100
      - SNAP_FE_AGC
      - RO
@@ -432,7 +454,13 @@ Register map
      - SNAP_EVENTS
      - RO
      - 0
-     - LOS entries 7:0, timing-lock losses 15:8, pilot-lock losses 23:16
+     - LOS entries 7:0, timing-lock losses 15:8, pilot-lock losses 23:16,
+       timing acquisition time-outs 31:24
+   * - 0x160
+     - SNAP_CPR_LOCK
+     - RO
+     - 0
+     - LOCK X 0, LOCK Y 1, carrier-lock losses 15:8
    * - 0x200 to 0x2EC
      - EQ_TAP
      - RO
@@ -490,9 +518,15 @@ estimator on, V&V off and the DPLL on.
      - 256
    * - EQ_CORR
      - 32768
+   * - CPR_AID
+     - AID_EN 1, AID_SHIFT 4, AID_COUNT 16, AID_THRESH 64
+   * - CPR_NOLOCK
+     - 0
+   * - TL_ACQ
+     - TIMEOUT 0
 
 The meaning and scale of each configuration and status field is given in the
 specification of its unit under ``doc/units/``.
 
-The status registers from 0x100 to 0x15C hold the values captured by the last
+The status registers from 0x100 to 0x160 hold the values captured by the last
 snapshot and are zero until the first one.

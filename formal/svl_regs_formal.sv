@@ -18,6 +18,7 @@ module svl_regs_formal
     input logic                   out_epoch_i,
     input logic      [      31:0] tap_rdata_i,
     input logic                   los_i,
+    input logic      [       1:0] cpr_lock_i,
     input mon_snap_t              snap_i,
     input logic      [ IRQ_N-1:0] irq_src_i
 );
@@ -65,6 +66,7 @@ module svl_regs_formal
       .tap_addr_o   (tap_addr_o),
       .tap_rdata_i  (tap_rdata_i),
       .los_i        (los_i),
+      .cpr_lock_i   (cpr_lock_i),
       .out_epoch_i  (out_epoch_i),
       .snapshot_o   (snapshot_o),
       .snap_i       (snap_i),

@@ -65,6 +65,7 @@ module svl_top
   logic      [        5:0] tap_addr;
   logic      [       31:0] tap_rdata;
   stat_fe_t                fe_stat;
+  stat_cpr_t               cpr_stat;
 
   svl_regs #(
       .P(P)
@@ -94,6 +95,7 @@ module svl_top
       .tap_addr_o   (tap_addr),
       .tap_rdata_i  (tap_rdata),
       .los_i        (fe_stat.los),
+      .cpr_lock_i   (cpr_stat.lock),
       .out_epoch_i  (out_epoch),
       .snapshot_o   (snapshot),
       .snap_i       (snap),
@@ -242,6 +244,11 @@ module svl_top
       .stat_o          (tl_stat)
   );
 
+  // An acquisition time-out restarts the loops behind the timing loop, as a relock does.
+  logic chain_restart;
+
+  assign chain_restart = loop_restart || tl_stat.acq_restart;
+
   // EQUALIZER
   sym_t      [  P-1:0] eq_x;
   sym_t      [  P-1:0] eq_y;
@@ -257,7 +264,7 @@ module svl_top
   ) u_eq (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .restart_i       (loop_restart),
+      .restart_i       (chain_restart),
       .cfg_i           (cfg.eq),
       .mod_i           (cfg.mod),
       .x_i             (eb_x),
@@ -291,7 +298,7 @@ module svl_top
   ) u_foe (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .restart_i(loop_restart),
+      .restart_i(chain_restart),
       .cfg_i    (cfg.foe),
       .x_i      (eq_x),
       .y_i      (eq_y),
@@ -308,14 +315,13 @@ module svl_top
   sym_t [P-1:0] cpr_x;
   sym_t [P-1:0] cpr_y;
   sym_side_t    cpr_side;
-  stat_cpr_t    cpr_stat;
 
   svl_cpr #(
       .P(P)
   ) u_cpr (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .restart_i  (loop_restart),
+      .restart_i  (chain_restart),
       .cfg_i      (cfg.cpr),
       .mod_i      (cfg.mod),
       .x_i        (foe_x),
@@ -347,7 +353,7 @@ module svl_top
   ) u_pilot (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .restart_i(loop_restart),
+      .restart_i(chain_restart),
       .cfg_i    (cfg.pilot),
       .x_i      (cpr_x),
       .y_i      (cpr_y),
@@ -370,7 +376,7 @@ module svl_top
   ) u_demap (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .restart_i      (loop_restart),
+      .restart_i      (chain_restart),
       .cfg_i          (cfg.demap),
       .mod_i          (cfg.mod),
       .x_i            (pl_x),

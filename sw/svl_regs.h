@@ -37,6 +37,9 @@
 #define SVL_EQ_CONV         0x094u
 #define SVL_EQ_RDE_LEN      0x098u
 #define SVL_EQ_CORR         0x09Cu
+#define SVL_CPR_AID         0x0A0u
+#define SVL_CPR_NOLOCK      0x0A4u
+#define SVL_TL_ACQ          0x0A8u
 #define SVL_SNAP_FE_AGC     0x100u
 #define SVL_SNAP_FE         0x104u
 #define SVL_SNAP_TL         0x108u
@@ -61,6 +64,7 @@
 #define SVL_SNAP_SIGNAL     0x154u
 #define SVL_SNAP_SNR        0x158u
 #define SVL_SNAP_EVENTS     0x15Cu
+#define SVL_SNAP_CPR_LOCK   0x160u
 #define SVL_EQ_TAP(f, t)    (0x200u + 4u * (15u * (uint32_t)(f) + (uint32_t)(t)))
 #define SVL_CD_COEF(k)      (0x400u + 4u * (uint32_t)(k))
 
@@ -90,12 +94,15 @@
 #define SVL_STATUS_BANK_IN_USE    (1u << 3)
 #define SVL_STATUS_EPOCH          (1u << 4)
 #define SVL_STATUS_LOS            (1u << 5)
+#define SVL_STATUS_CPR_LOCK_X     (1u << 6)
+#define SVL_STATUS_CPR_LOCK_Y     (1u << 7)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define SVL_IRQ_DROP        (1u << 0)
 #define SVL_IRQ_PILOT_LOSS  (1u << 1)
 #define SVL_IRQ_TL_LOSS     (1u << 2)
 #define SVL_IRQ_LOS         (1u << 3)
+#define SVL_IRQ_CPR_LOSS    (1u << 4)
 
 /* MODE */
 #define SVL_MODE_QPSK       0u
@@ -176,6 +183,18 @@
 #define SVL_CPR_KP_SHIFT(v) SVL_FIELD((v) & 0xFu, 16)
 #define SVL_CPR_KI_SHIFT(v) SVL_FIELD((v) & 0x1Fu, 24)
 
+/* CPR_AID */
+#define SVL_CPR_AID_EN        (1u << 0)
+#define SVL_CPR_AID_SHIFT(v)  SVL_FIELD((v) & 0xFu, 4)
+#define SVL_CPR_AID_COUNT(v)  SVL_FIELD((v) & 0xFFu, 8)
+#define SVL_CPR_AID_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 16)
+
+/* CPR_NOLOCK: blocks without CPR lock, 0 never */
+#define SVL_CPR_NOLOCK_BLOCKS(v) SVL_FIELD((v) & 0xFFFFu, 0)
+
+/* TL_ACQ: blocks without timing lock before acquisition restarts, 0 never */
+#define SVL_TL_ACQ_TIMEOUT(v) SVL_FIELD((v) & 0xFFFFu, 0)
+
 /* PILOT_CTRL */
 #define SVL_PILOT_SPACING(v)    SVL_FIELD((v) & 0x1FFu, 0)
 #define SVL_PILOT_LOCK_COUNT(v) SVL_FIELD((v) & 0xFu, 12)
@@ -232,6 +251,12 @@
 #define SVL_SNAP_EVENTS_LOS(w)        SVL_GET(w, 0, 8)
 #define SVL_SNAP_EVENTS_TL_LOSS(w)    SVL_GET(w, 8, 8)
 #define SVL_SNAP_EVENTS_PILOT_LOSS(w) SVL_GET(w, 16, 8)
+#define SVL_SNAP_EVENTS_TL_RESTART(w) SVL_GET(w, 24, 8)
+
+/* SNAP_CPR_LOCK */
+#define SVL_SNAP_CPR_LOCK_X       (1u << 0)
+#define SVL_SNAP_CPR_LOCK_Y       (1u << 1)
+#define SVL_SNAP_CPR_LOSSES(w)    SVL_GET(w, 8, 8)
 
 /* CD coefficient and equalizer tap words: real part high, imaginary part low */
 #define SVL_CD_COEF_WORD(re, im) \

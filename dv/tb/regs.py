@@ -32,6 +32,9 @@ TL_CENT = 0x090
 EQ_CONV = 0x094
 EQ_RDE_LEN = 0x098
 EQ_CORR = 0x09C
+CPR_AID = 0x0A0
+CPR_NOLOCK = 0x0A4
+TL_ACQ = 0x0A8
 SNAP_FE_AGC = 0x100
 SNAP_FE = 0x104
 SNAP_TL = 0x108
@@ -56,7 +59,8 @@ SNAP_EQ_START = 0x150
 SNAP_SIGNAL = 0x154
 SNAP_SNR = 0x158
 SNAP_EVENTS = 0x15C
-SNAP_LAST = SNAP_EVENTS
+SNAP_CPR_LOCK = 0x160
+SNAP_LAST = SNAP_CPR_LOCK
 TAP_BASE = 0x200
 TAP_WORDS = 60
 COEF_BASE = 0x400
@@ -73,8 +77,11 @@ ACTIVE_BANK = 1 << 2
 BANK_IN_USE = 1 << 3
 EPOCH = 1 << 4
 LOS = 1 << 5
+CPR_LOCK_X = 1 << 6
+CPR_LOCK_Y = 1 << 7
 IRQ_DROP = 1 << 0
 IRQ_LOS = 1 << 3
+IRQ_CPR_LOSS = 1 << 4
 
 # Status bits that follow the input: with the ADC idle, loss of signal rises
 # FE_LOS_HOLD blocks after reset.
@@ -134,7 +141,10 @@ def reset_values(p):
         EQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
         EQ_RDE_LEN: (256, 0xFFFF),
         EQ_CORR: (32768, 0xFFFF),
-        IRQ_ENABLE: (0, 0xF),
+        CPR_AID: (fields(en=(1, 0), shift=(4, 4), count=(16, 8), thresh=(64, 16)), 0xFFFFFFF1),
+        CPR_NOLOCK: (0, 0xFFFF),
+        TL_ACQ: (0, 0xFFFF),
+        IRQ_ENABLE: (0, 0x1F),
     }
     ro = {
         ID: ID_VALUE,

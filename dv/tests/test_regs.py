@@ -41,6 +41,7 @@ def expected_cfg(shadow, active_bank):
     tl, eq, cma = shadow[regs.TL_CTRL], shadow[regs.EQ_CTRL], shadow[regs.EQ_CMA_LEN]
     foe, cpr, pilot = shadow[regs.FOE_CTRL], shadow[regs.CPR_CTRL], shadow[regs.PILOT_CTRL]
     los, tl_lock, cent, conv = shadow[regs.FE_LOS], shadow[regs.TL_LOCK], shadow[regs.TL_CENT], shadow[regs.EQ_CONV]
+    aid = shadow[regs.CPR_AID]
     frac_words = (regs.FE_FRAC_XI, regs.FE_FRAC_XQ, regs.FE_FRAC_YI, regs.FE_FRAC_YQ)
     frac = sum(shadow[addr] << (32 * lane) for lane, addr in enumerate(frac_words))
     sub = {
@@ -54,7 +55,8 @@ def expected_cfg(shadow, active_bank):
         "tl": pack_struct(STRUCTS["cfg_tl_t"], acq_en=field(tl, 0, 1), acq_log2=field(tl, 4, 4),
                           kp_shift=field(tl, 8, 5), ki_shift=field(tl, 16, 5), lock_win_log2=field(tl, 24, 4),
                           lock_on=field(tl_lock, 0, 16), lock_off=field(tl_lock, 16, 16),
-                          cent_en=field(cent, 0, 1), cent_shift=field(cent, 8, 5), cent_dead=field(cent, 16, 8)),
+                          cent_en=field(cent, 0, 1), cent_shift=field(cent, 8, 5), cent_dead=field(cent, 16, 8),
+                          acq_timeout=field(shadow[regs.TL_ACQ], 0, 16)),
         "eq": pack_struct(STRUCTS["cfg_eq_t"], freeze=field(eq, 0, 1), dd_en=field(eq, 1, 1),
                           mu_cma_shift=field(eq, 8, 5), mu_dd_shift=field(eq, 16, 5),
                           cma_x_updates=field(cma, 0, 16), cma_xy_updates=field(cma, 16, 16),
@@ -65,7 +67,9 @@ def expected_cfg(shadow, active_bank):
                            avg_shift=field(foe, 16, 4), dw_manual=shadow[regs.FOE_DW]),
         "cpr": pack_struct(STRUCTS["cfg_cpr_t"], vv_en=field(cpr, 0, 1), dpll_en=field(cpr, 1, 1),
                            l2=field(cpr, 2, 1), vv_n=field(cpr, 8, 5), kp_shift=field(cpr, 16, 4),
-                           ki_shift=field(cpr, 24, 5)),
+                           ki_shift=field(cpr, 24, 5), aid_en=field(aid, 0, 1), aid_shift=field(aid, 4, 4),
+                           aid_count=field(aid, 8, 8), aid_thresh=field(aid, 16, 16),
+                           nolock_blocks=field(shadow[regs.CPR_NOLOCK], 0, 16)),
         "pilot": pack_struct(STRUCTS["cfg_pilot_t"], spacing=field(pilot, 0, 9), lock_count=field(pilot, 12, 4),
                              err_limit=field(pilot, 16, 6), diff_en=field(pilot, 24, 1)),
         "demap": pack_struct(STRUCTS["cfg_demap_t"], noise_shift=field(shadow[regs.DEMAP_CTRL], 0, 4)),

@@ -69,25 +69,30 @@ module svl_mon
   // INTERRUPT EVENTS
   logic [1:0] pilot_lock_q;
   logic       tl_lock_q;
+  logic [1:0] cpr_lock_q;
   logic       los_q;
   logic       pilot_loss;
   logic       tl_loss;
+  logic       cpr_loss;
   logic       los_rise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pilot_lock_q <= '0;
       tl_lock_q <= 1'b0;
+      cpr_lock_q <= '0;
       los_q <= 1'b0;
     end else begin
       pilot_lock_q <= pilot_i.lock;
       tl_lock_q <= tl_i.lock;
+      cpr_lock_q <= cpr_i.lock;
       los_q <= fe_i.los;
     end
   end
 
   assign pilot_loss = |(pilot_lock_q & ~pilot_i.lock);
   assign tl_loss = tl_lock_q && !tl_i.lock;
+  assign cpr_loss = |(cpr_lock_q & ~cpr_i.lock);
   assign los_rise = fe_i.los && !los_q;
 
   always_comb begin
@@ -96,19 +101,28 @@ module svl_mon
     irq_src_o[IRQ_PILOT_LOSS] = pilot_loss;
     irq_src_o[IRQ_TL_LOSS] = tl_loss;
     irq_src_o[IRQ_LOS] = los_rise;
+    irq_src_o[IRQ_CPR_LOSS] = cpr_loss;
   end
 
   // EVENT COUNTERS
   logic [7:0] los_count_q;
   logic [7:0] tl_loss_count_q;
   logic [7:0] pilot_loss_count_q;
+  logic [7:0] tl_restart_count_q;
+  logic [7:0] cpr_loss_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       los_count_q <= '0;
       tl_loss_count_q <= '0;
       pilot_loss_count_q <= '0;
+      tl_restart_count_q <= '0;
+      cpr_loss_count_q <= '0;
     end else begin
+      if (tl_i.acq_restart && tl_restart_count_q != '1) begin
+        tl_restart_count_q <= tl_restart_count_q + 8'd1;
+      end
+      if (cpr_loss && cpr_loss_count_q != '1) cpr_loss_count_q <= cpr_loss_count_q + 8'd1;
       if (los_rise && los_count_q != '1) los_count_q <= los_count_q + 8'd1;
       if (tl_loss && tl_loss_count_q != '1) tl_loss_count_q <= tl_loss_count_q + 8'd1;
       if (pilot_loss && pilot_loss_count_q != '1) begin
@@ -138,6 +152,8 @@ module svl_mon
       snap_o.los_count <= los_count_q;
       snap_o.tl_loss_count <= tl_loss_count_q;
       snap_o.pilot_loss_count <= pilot_loss_count_q;
+      snap_o.tl_restart_count <= tl_restart_count_q;
+      snap_o.cpr_loss_count <= cpr_loss_count_q;
     end
   end
 

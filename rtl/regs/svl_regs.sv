@@ -34,6 +34,7 @@ module svl_regs
     input  logic      [       31:0] tap_rdata_i,
     // drain and status
     input  logic                    los_i,
+    input  logic      [        1:0] cpr_lock_i,
     input  logic                    out_epoch_i,
     output logic                    snapshot_o,
     input  mon_snap_t               snap_i,
@@ -52,6 +53,12 @@ module svl_regs
   localparam logic [4:0] MU_CMA_RESET = (P == 32) ? 5'd12 : 5'd13;
   localparam logic [4:0] MU_DD_RESET = (P == 32) ? 5'd12 : 5'd13;
   localparam logic [4:0] MU_RDE_RESET = (P == 32) ? 5'd13 : 5'd14;
+  localparam logic AID_EN_RESET = 1'b1;
+  localparam logic [3:0] AID_SHIFT_RESET = 4'd4;
+  localparam logic [7:0] AID_COUNT_RESET = 8'd16;
+  localparam logic [15:0] AID_THRESH_RESET = 16'd64;
+  localparam logic [15:0] NOLOCK_RESET = 16'd0;
+  localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = 16'd0;
 
   // ADDRESS MAP
   localparam int unsigned WordW = APB_AW - 2;
@@ -88,8 +95,11 @@ module svl_regs
   localparam word_addr_t AddrEqConv = word_addr_t'('h094 >> 2);
   localparam word_addr_t AddrEqRdeLen = word_addr_t'('h098 >> 2);
   localparam word_addr_t AddrEqCorr = word_addr_t'('h09C >> 2);
+  localparam word_addr_t AddrCprAid = word_addr_t'('h0A0 >> 2);
+  localparam word_addr_t AddrCprNolock = word_addr_t'('h0A4 >> 2);
+  localparam word_addr_t AddrTlAcq = word_addr_t'('h0A8 >> 2);
   localparam word_addr_t AddrSnapFirst = word_addr_t'('h100 >> 2);
-  localparam word_addr_t AddrSnapLast = word_addr_t'('h15C >> 2);
+  localparam word_addr_t AddrSnapLast = word_addr_t'('h160 >> 2);
   localparam word_addr_t AddrTapFirst = word_addr_t'('h200 >> 2);
   localparam word_addr_t AddrCoefFirst = word_addr_t'('h400 >> 2);
   localparam int TapWords = 4 * EQ_TAPS;
@@ -127,6 +137,7 @@ module svl_regs
     cfg.tl.lock_off = 16'd32113;
     cfg.tl.cent_shift = 5'd5;
     cfg.tl.cent_dead = 8'd128;
+    cfg.tl.acq_timeout = TL_ACQ_TIMEOUT_RESET;
     cfg.eq.dd_en = 1'b1;
     cfg.eq.mu_cma_shift = MU_CMA_RESET;
     cfg.eq.mu_dd_shift = MU_DD_RESET;
@@ -144,6 +155,11 @@ module svl_regs
     cfg.cpr.vv_n = 5'd8;
     cfg.cpr.kp_shift = KP_RESET;
     cfg.cpr.ki_shift = 5'd10;
+    cfg.cpr.aid_en = AID_EN_RESET;
+    cfg.cpr.aid_shift = AID_SHIFT_RESET;
+    cfg.cpr.aid_count = AID_COUNT_RESET;
+    cfg.cpr.aid_thresh = AID_THRESH_RESET;
+    cfg.cpr.nolock_blocks = NOLOCK_RESET;
     cfg.pilot.spacing = 9'd64;
     cfg.pilot.lock_count = 4'd4;
     cfg.pilot.err_limit = 6'd8;
@@ -224,6 +240,14 @@ module svl_regs
         word[19:16] = cfg.cpr.kp_shift;
         word[28:24] = cfg.cpr.ki_shift;
       end
+      AddrCprAid: begin
+        word[0]     = cfg.cpr.aid_en;
+        word[7:4]   = cfg.cpr.aid_shift;
+        word[15:8]  = cfg.cpr.aid_count;
+        word[31:16] = cfg.cpr.aid_thresh;
+      end
+      AddrCprNolock: word[15:0] = cfg.cpr.nolock_blocks;
+      AddrTlAcq:     word[15:0] = cfg.tl.acq_timeout;
       AddrPilotCtrl: begin
         word[8:0]   = cfg.pilot.spacing;
         word[15:12] = cfg.pilot.lock_count;
@@ -314,6 +338,14 @@ module svl_regs
         next.cpr.kp_shift = word[19:16];
         next.cpr.ki_shift = word[28:24];
       end
+      AddrCprAid: begin
+        next.cpr.aid_en     = word[0];
+        next.cpr.aid_shift  = word[7:4];
+        next.cpr.aid_count  = word[15:8];
+        next.cpr.aid_thresh = word[31:16];
+      end
+      AddrCprNolock: next.cpr.nolock_blocks = word[15:0];
+      AddrTlAcq:     next.tl.acq_timeout = word[15:0];
       AddrPilotCtrl: begin
         next.pilot.spacing    = word[8:0];
         next.pilot.lock_count = word[15:12];
@@ -377,6 +409,11 @@ module svl_regs
         word[7:0]   = snap.los_count;
         word[15:8]  = snap.tl_loss_count;
         word[23:16] = snap.pilot_loss_count;
+        word[31:24] = snap.tl_restart_count;
+      end
+      word_addr_t'('h160 >> 2): begin
+        word[1:0]  = snap.cpr.lock;
+        word[15:8] = snap.cpr_loss_count;
       end
       default: word = '0;
     endcase
@@ -404,7 +441,8 @@ module svl_regs
       AddrMode, AddrFeDeskew, AddrFeCtrl, AddrFeAgc, AddrCdCtrl, AddrTlCtrl, AddrEqCtrl,
           AddrEqCmaLen, AddrFoeCtrl, AddrFoeDw, AddrCprCtrl, AddrPilotCtrl, AddrDemapCtrl,
           AddrFeFracXi, AddrFeFracXq, AddrFeFracYi, AddrFeFracYq, AddrFeLos, AddrFeLosHold,
-          AddrTlLock, AddrTlCent, AddrEqConv, AddrEqRdeLen, AddrEqCorr:
+          AddrTlLock, AddrTlCent, AddrEqConv, AddrEqRdeLen, AddrEqCorr, AddrCprAid, AddrCprNolock,
+          AddrTlAcq:
       is_config = 1'b1;
       default: is_config = 1'b0;
     endcase
@@ -538,7 +576,7 @@ module svl_regs
   logic [31:0] read_word;
 
   assign status_word = {
-    26'd0, los_i, epoch_q, cd_bank_use_i, active_q.cd.bank, swap_pending, pending_q
+    24'd0, cpr_lock_i, los_i, epoch_q, cd_bank_use_i, active_q.cd.bank, swap_pending, pending_q
   };
 
   always_comb begin
