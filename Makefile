@@ -23,15 +23,20 @@ include tools/synth.mk
 .PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
 all: lint test elab
 
+# The large-build top takes about 20 minutes to compile in Verilator, so the
+# large-build top tests run on the simulator of record alone in CI and
+# test-verilator96 runs them in Verilator. Coverage comes from the other runs.
+VERILATOR_LONG := $(foreach t,$(TESTS),$(if $(and $(filter svl_top,$($(t)_TOP)),$(filter P=96,$($(t)_PARAMS))),$(t)))
+VERILATOR_TESTS := $(filter-out $(VERILATOR_LONG),$(TESTS))
+
 # The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
-# all pass, then one closing count of all test results. The large-build top is the
-# longest Verilator build, so it is named first and starts at once.
+# all pass, then one closing count of all test results.
 ci:
-	$(MAKE) -k $(BUILD)/verilator/svl_top_P96/.built lint elab test formal mutants mutants-equiv; \
+	$(MAKE) -k lint elab test formal mutants mutants-equiv; \
 	  status=$$?; \
 	  $(MAKE) coverage-report || status=1; \
 	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/sim/%/results.xml) \
-	    $(TESTS:%=$(BUILD)/verilator/%/results.xml); \
+	    $(VERILATOR_TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
 
 # LINT
@@ -79,7 +84,10 @@ $(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 test-%: sim-% sim-verilator-%
 	@true
 
-test: $(TESTS:%=test-%)
+test: $(VERILATOR_TESTS:%=test-%) $(VERILATOR_LONG:%=sim-%)
+
+.PHONY: test-verilator96
+test-verilator96: $(VERILATOR_LONG:%=sim-verilator-%)
 
 # MUTANTS
 # Each row of dv/mutants/table.tsv is applied to a copy of the RTL and must be

@@ -1,6 +1,6 @@
 # COVERAGE
 
-COV_TESTS ?= $(TESTS)
+COV_TESTS ?= $(VERILATOR_TESTS)
 COV_MIN ?= 90
 
 # The regular Verilator test builds carry line and branch coverage, so every
