@@ -523,7 +523,7 @@ estimator on, V&V off and the DPLL on.
    * - CPR_NOLOCK
      - 0
    * - TL_ACQ
-     - TIMEOUT 0
+     - TIMEOUT 1024 (small) or 384 (large)
 
 The meaning and scale of each configuration and status field is given in the
 specification of its unit under ``doc/units/``.

@@ -143,7 +143,7 @@ def reset_values(p):
         EQ_CORR: (32768, 0xFFFF),
         CPR_AID: (fields(en=(1, 0), shift=(4, 4), count=(16, 8), thresh=(64, 16)), 0xFFFFFFF1),
         CPR_NOLOCK: (0, 0xFFFF),
-        TL_ACQ: (0, 0xFFFF),
+        TL_ACQ: (1024 if small else 384, 0xFFFF),
         IRQ_ENABLE: (0, 0x1F),
     }
     ro = {

@@ -58,7 +58,7 @@ module svl_regs
   localparam logic [7:0] AID_COUNT_RESET = 8'd16;
   localparam logic [15:0] AID_THRESH_RESET = 16'd64;
   localparam logic [15:0] NOLOCK_RESET = 16'd0;
-  localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = 16'd0;
+  localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = (P == 32) ? 16'd1024 : 16'd384;
 
   // ADDRESS MAP
   localparam int unsigned WordW = APB_AW - 2;
