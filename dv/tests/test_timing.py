@@ -53,10 +53,12 @@ class Stimulus:
         return np.stack([self.x[c].real, self.x[c].imag, self.y[c].real, self.y[c].imag]).astype(np.int64)
 
 
-def channel_stimulus(p, cycles, ppm, seed, snr_db=12.0, tjit_amp=0.0, tjit_freq=0.0, cfg=None):
+def channel_stimulus(p, cycles, ppm, seed, snr_db=12.0, tjit_amp=0.0, tjit_freq=0.0, cfg=None, noisy_snr_db=None,
+                     noisy_cycles=0):
     """CD output stream from the channel model: no dispersion, FE at unity gain (4 x ADC code)."""
     chan = channel_run(ChannelConfig(p=p, spacing=None, ppm=ppm, snr_db=snr_db, tjit_amp=tjit_amp,
-                                     tjit_freq=tjit_freq), cycles, seed)
+                                     tjit_freq=tjit_freq, acq_snr_db=noisy_snr_db, acq_blocks=noisy_cycles),
+                       cycles, seed)
     stim = Stimulus(p, cycles, cfg)
     x = 4 * (chan.lanes["xi"] + 1j * chan.lanes["xq"])
     y = 4 * (chan.lanes["yi"] + 1j * chan.lanes["yq"])
@@ -98,6 +100,7 @@ class Record:
         self.load = np.zeros(cycles, dtype=bool)
         self.phase = np.zeros(cycles, dtype=np.int64)
         self.acq_done = np.zeros(cycles, dtype=bool)
+        self.acq_restart = np.zeros(cycles, dtype=bool)
         self.lock = np.zeros(cycles, dtype=bool)
         self.metric = np.zeros(cycles, dtype=np.int64)
         self.freq = np.zeros(cycles, dtype=np.int64)
@@ -161,6 +164,7 @@ async def drive(dut, stim):
         tl = unpack_struct(TL_STAT, tl_stat)
         rec.freq[c] = tl["freq"] - (1 << 32) if tl["freq"] >> 31 else tl["freq"]
         rec.lock[c], rec.acq_done[c], rec.metric[c] = tl["lock"], tl["acq_done"], tl["lock_metric"]
+        rec.acq_restart[c] = tl["acq_restart"]
     return rec
 
 

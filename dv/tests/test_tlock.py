@@ -220,3 +220,75 @@ def model_without_centroid(stim):
     plain = Stimulus(stim.p, stim.cycles)
     plain.x, plain.y, plain.valid, plain.cfg = stim.x, stim.y, stim.valid, stim.cfg
     return model_group(plain)
+
+
+# ACQUISITION TIME-OUT
+ACQ_TIMEOUT = {32: 1024, 96: 384}  # reset values of TL_ACQ.TIMEOUT, in CD blocks
+
+
+def timeout_pulses(stim, rec, timeout):
+    """acq_restart per cycle by the count rule of the specification, from the recorded lock."""
+    pulses = np.zeros(stim.cycles, dtype=bool)
+    count, armed, fire = 0, True, False
+    for c in range(stim.cycles):
+        pulses[c] = fire
+        restart = bool(stim.restart[c]) or fire
+        fire = False
+        if restart or rec.lock[c]:
+            count = 0
+        elif armed and stim.valid[c]:
+            count = min(count + 1, 65535)
+            if timeout and count >= timeout:
+                count, fire = 0, True
+        if restart:
+            armed = True
+        elif rec.lock[c]:
+            armed = False
+    return pulses
+
+
+async def noisy_start(dut, snr_db, seed):
+    """The channel starts too noisy to acquire and then clears; the time-out acquires again on its own."""
+    p = build_p(dut)
+    timeout = ACQ_TIMEOUT[p]
+    cfg = TloopConfig.recommended(p)
+    cfg.acq_timeout = timeout
+    relock = 200 if p == 32 else 100
+    clear = relock + timeout + 41
+    cycles = clear + timeout + 1 + LOCK_TARGET_SYMBOLS // p + (600 if p == 32 else 250)
+    stim = channel_stimulus(p, cycles, 300, seed, cfg=cfg, noisy_snr_db=snr_db, noisy_cycles=clear)
+    stim.restart[relock] = True
+
+    await reset(dut)
+    rec = await drive(dut, stim)
+    positions = check_interp(dut, stim, rec)
+    check_ebuf(dut, stim, rec, positions)
+
+    pulses = np.flatnonzero(rec.acq_restart)
+    expected = np.flatnonzero(timeout_pulses(stim, rec, timeout))
+    up, down = rises(rec), falls(rec)
+    dut._log.info("%g dB until cycle %d: restart pulses in cycles %s, lock rises %s, falls %s", snr_db, clear,
+                  pulses.tolist(), up.tolist(), down.tolist())
+    assert np.array_equal(pulses, expected), f"acq_restart in cycles {pulses.tolist()}, expected {expected.tolist()}"
+    assert pulses.size and pulses[0] < clear, "no time-out on the noisy channel"
+    assert rec.lock[-1], "lock not asserted at the end"
+    last_up = up[-1]
+    assert not rec.acq_restart[last_up:].any(), "a time-out after lock"
+    assert not down[down > last_up].size, "lock fell after the last rise"
+
+    start = max([relock] + [c for c in pulses if c < last_up])
+    after_clear = symbols_at(stim, last_up, clear)
+    dut._log.info("restart in cycle %d, lock %.0f symbols later, %.0f symbols after the channel cleared", start,
+                  symbols_at(stim, last_up, start), after_clear)
+    assert after_clear <= timeout * p + LOCK_TARGET_SYMBOLS, f"lock {after_clear:.0f} symbols after the channel cleared"
+    check_timing(dut, stim, rec, f"after a start at {snr_db:g} dB", start_cycle=start)
+
+
+@cocotb.test()
+async def test_timeout_start_minus3db(dut):
+    await noisy_start(dut, -3.0, 39)
+
+
+@cocotb.test()
+async def test_timeout_start_4db(dut):
+    await noisy_start(dut, 4.0, 40)
