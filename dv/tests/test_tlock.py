@@ -1,3 +1,5 @@
+import copy
+
 import cocotb
 import numpy as np
 
@@ -247,8 +249,8 @@ def timeout_pulses(stim, rec, timeout):
     return pulses
 
 
-async def noisy_start(dut, snr_db, seed):
-    """The channel starts too noisy to acquire and then clears; the time-out acquires again on its own."""
+async def noisy_start(dut, snr_db, seed, must_time_out):
+    """The channel starts noisy and then clears; where the acquisition fails, the time-out acquires again."""
     p = build_p(dut)
     timeout = ACQ_TIMEOUT[p]
     cfg = TloopConfig.recommended(p)
@@ -270,7 +272,8 @@ async def noisy_start(dut, snr_db, seed):
     dut._log.info("%g dB until cycle %d: restart pulses in cycles %s, lock rises %s, falls %s", snr_db, clear,
                   pulses.tolist(), up.tolist(), down.tolist())
     assert np.array_equal(pulses, expected), f"acq_restart in cycles {pulses.tolist()}, expected {expected.tolist()}"
-    assert pulses.size and pulses[0] < clear, "no time-out on the noisy channel"
+    if must_time_out:
+        assert pulses.size and pulses[0] < clear, "no time-out on the noisy channel"
     assert rec.lock[-1], "lock not asserted at the end"
     last_up = up[-1]
     assert not rec.acq_restart[last_up:].any(), "a time-out after lock"
@@ -281,14 +284,21 @@ async def noisy_start(dut, snr_db, seed):
     dut._log.info("restart in cycle %d, lock %.0f symbols later, %.0f symbols after the channel cleared", start,
                   symbols_at(stim, last_up, start), after_clear)
     assert after_clear <= timeout * p + LOCK_TARGET_SYMBOLS, f"lock {after_clear:.0f} symbols after the channel cleared"
-    check_timing(dut, stim, rec, f"after a start at {snr_db:g} dB", start_cycle=start)
+
+    # Lock time from the last restart, or from the clear where the loop locked on the noisy channel
+    measured = max(start, clear)
+    clean = copy.copy(rec)
+    clean.eb_valid = rec.eb_valid.copy()
+    clean.eb_valid[:measured] = False
+    check_timing(dut, stim, clean, f"after a start at {snr_db:g} dB", start_cycle=measured)
 
 
 @cocotb.test()
 async def test_timeout_start_minus3db(dut):
-    await noisy_start(dut, -3.0, 39)
+    await noisy_start(dut, -3.0, 39, must_time_out=True)
 
 
 @cocotb.test()
 async def test_timeout_start_4db(dut):
-    await noisy_start(dut, 4.0, 40)
+    """At 4 dB the small build fails to acquire; the large build, whose blocks hold three times the symbols, may not."""
+    await noisy_start(dut, 4.0, 40, must_time_out=False)
