@@ -4,6 +4,7 @@ import cocotb
 import numpy as np
 
 from model.tloop import Tloop, TloopConfig
+from tb import regs
 from test_timing import (LOCK_TARGET_SYMBOLS, Stimulus, build_p, channel_stimulus, check_ebuf, check_interp,
                          check_timing, check_tloop, drive, eb_complex, model_group, random_stream, reset)
 
@@ -225,8 +226,6 @@ def model_without_centroid(stim):
 
 
 # ACQUISITION TIME-OUT
-ACQ_TIMEOUT = {32: 1024, 96: 384}  # reset values of TL_ACQ.TIMEOUT, in CD blocks
-
 
 def timeout_pulses(stim, rec, timeout):
     """acq_restart per cycle by the count rule of the specification, from the recorded lock."""
@@ -252,7 +251,7 @@ def timeout_pulses(stim, rec, timeout):
 async def noisy_start(dut, snr_db, seed, must_time_out):
     """The channel starts noisy and then clears; where the acquisition fails, the time-out acquires again."""
     p = build_p(dut)
-    timeout = ACQ_TIMEOUT[p]
+    timeout = regs.reset_values(p)[0][regs.TL_ACQ][0]
     cfg = TloopConfig.recommended(p)
     cfg.acq_timeout = timeout
     relock = 200 if p == 32 else 100
