@@ -19,10 +19,19 @@ Failing tests
   timing error after it is 0.0205 UI against the 2% UI target, and the
   bit-true closed-loop model gives the same figure. The preload leaves about
   0.045 UI of phase error and a small frequency error, the loop rings once,
-  and the measurement after lock covers only 289 blocks. In the model,
-  ``kp_shift`` 11 with ``ki_shift`` 11 gives 0.0194 UI, but these are the
-  reset gains of every large-build test, so they were not changed. The P = 32
-  run passes.
+  and the measurement after lock covers only 289 blocks. Two other
+  large-build reset gains were run on the RTL and neither passes every
+  large-build timing test:
+
+  - ``kp_shift`` 11 with ``ki_shift`` 11 brings this case to 0.0194 UI, but
+    ``test_timing.test_lock_500ppm`` (``make sim-timing96``) then ends at
+    0.0233 UI with a mean error of 0.021 UI, because the weaker integrator
+    corrects the preload's frequency error too slowly.
+  - ``kp_shift`` 10 with ``ki_shift`` 10 leaves this case at 0.0205 UI and
+    takes ``test_tlock.test_lock_100ppm`` to 0.0198 UI and a lock after
+    19,103 symbols.
+
+  The reset gains therefore stay at 11 and 10. The P = 32 run passes.
 - ``test_timing_sweep.test_sweep_300ppm_fast_jitter`` (``make timing-sweep``,
   long). With 0.05 UI of timing jitter at 1 MHz, ten times the requirement's
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
@@ -98,9 +107,12 @@ Design limits
 - The pilot search can falsely lock on pilot-free data about once per 10,000
   pilot periods at the reset settings (lock count 4, S = 64). The false lock
   ends when the error window passes ERR_LIMIT.
-- No recovery from a failed timing acquisition. After a start on a very noisy
-  channel (seen at -3 dB and 4 dB) the timing loop never locks, even once the
-  channel clears, until software issues a relock.
+- The timing acquisition time-out is disarmed by the first lock. A later loss
+  of timing lock without LOS does not restart acquisition, and software must
+  relock on the loss-of-lock interrupt. After a start on a channel too noisy
+  to acquire, lock can take up to ``TL_ACQ.TIMEOUT`` blocks plus one
+  acquisition from the moment the channel clears (42,419 and 50,673 symbols
+  in the -3 dB runs of ``make sim-tlock`` and ``make sim-tlock96``).
 - A DGD of half a symbol leaves the Gardner detector, summed over both
   polarizations, without slope, so the timing loop cannot lock there. The
   requirement asks for a quarter symbol.

@@ -540,7 +540,12 @@ outcome against the transmitted data or the channel's true timing.
        white or band-shaped noise, lock lost after the signal vanishes, a
        relock whose preload sees odd EB parity, centroid pulses that act
        only from the 1,025th after lock, and a centroid bias that leaks away
-       once lock has fallen on a vanished signal.
+       once lock has fallen on a vanished signal. A 300 ppm channel that
+       starts at -3 dB or 4 dB and clears to 12 dB, with the reset
+       acquisition time-out: the ``acq_restart`` pulses fall exactly where the
+       count rule of the specification puts them for the recorded lock, at
+       -3 dB at least one falls before the clear, and the loop locks after its
+       last restart, holds lock and meets the timing checks.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one

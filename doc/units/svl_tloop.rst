@@ -603,6 +603,49 @@ and no sample lost or repeated, and ``stat_o.lock`` rises after 17,472
 symbols. The first 32-block window after the preload is the one that locks, so
 a 64-block window would miss the 20,000-symbol limit in the large build.
 
+``make sim-tlock`` and ``make sim-tlock96`` start the same 300 ppm channel at
+-3 dB or 4 dB SNR, issue one relock on the noisy channel and clear the channel
+to 12 dB ``T`` + 41 cycles after that relock, with ``acq_timeout`` at its reset
+value. The ``stat_o.acq_restart`` pulses must fall exactly in the cycles that
+the count rule gives for the recorded ``stat_o.lock``, the loop must lock after
+its last restart and hold lock, and the timing after lock is checked as above
+from the last restart or from the clear, whichever is later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - time-outs
+     - ``stat_o.lock`` after the last restart (symbols)
+     - ``stat_o.lock`` after the clear (symbols)
+     - RMS timing error after lock
+   * - small, -3 dB
+     - 2
+     - 10,909
+     - 42,419
+     - 0.0100 UI
+   * - small, 4 dB
+     - 1
+     - 15,003
+     - 13,724
+     - 0.0096 UI
+   * - large, -3 dB
+     - 2
+     - 17,563
+     - 50,673
+     - 0.0065 UI
+   * - large, 4 dB
+     - 0
+     - 23,801
+     - locked before the clear
+     - 0.0056 UI
+
+In the large build the estimator averages three times as many symbols per
+block and acquires at 4 dB, so that run locks on the noisy channel without a
+time-out. A time-out that falls just after the clear leaves the longest wait,
+up to ``T`` blocks plus one acquisition. No run lost or repeated a sample after
+lock.
+
 Each run covers about 20,000 symbols after lock. ``make timing-sweep`` runs
 200,000 symbols per point, with and without sinusoidal timing jitter, outside
 CI, and its figures are not recorded here. The loop delay limits how fast a

@@ -22,8 +22,8 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
   floating point, two coefficient banks swapped hitlessly, bypass at the same
   latency.
 - Timing recovery: cubic Farrow interpolator with skip control, elastic buffer,
-  Gardner loop with frequency-aided acquisition, lock detector and tap-centroid
-  feedback.
+  Gardner loop with frequency-aided acquisition that starts again on its own
+  until lock, lock detector and tap-centroid feedback.
 - 2x2 fractionally spaced equalizer: X-only CMA with a dispersion test,
   time-out and perturbed restart, conjugate-reversed Y seed and correlation
   re-seed, joint CMA, RDE (16QAM) and DD-LMS, block-averaged delayed gradient,
@@ -66,11 +66,11 @@ mutants. `.ci/run` installs the Python packages of
 `tools/README.rst`. On an 8-core machine `.ci/run` took 1,390 s from a clean
 clone, with 370 test results passed and 8 known failures.
 
-Long measurements run outside CI: `make timing-sweep`, `make cpr-capture`,
+Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`, `make cpr-capture`,
 `make cpr-jitter`, `make ber-sweep`, `make ber-sweep-16qam`,
 `make float-chain`, `make sim-eq45_sweep`, `make sim-eq96_seeds`,
 `make sim-top_qam96` and `make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing, DPLL
-and BER measurements (`timing_targets`, `cpr_targets`, `top_ber`), which fail
+and BER measurements (`timing_targets`, `timing_targets96`, `cpr_targets`, `top_ber`), which fail
 on a missed target, and a shorter large-build 16QAM run (`top_qam96_short`).
 
 ## Measured results
