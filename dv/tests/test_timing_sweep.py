@@ -52,3 +52,6 @@ for _ppm in PPM_POINTS:
         for _seed in range(1, SEEDS + 1):
             _name, _test = grid_test(_ppm, _fj, _seed)
             globals()[_name] = _test
+
+# The loop variable would be collected as a second copy of the last test
+del _name, _test

@@ -20,3 +20,14 @@ timing_sweep_FILELIST := dv/tb/sources.f
 .PHONY: timing-sweep
 timing-sweep:
 	$(MAKE) sim-timing_sweep BUILD=$(BUILD)
+
+# Large-build sweep, 200,000 symbols per point, also kept out of CI
+LONG_TESTS += timing_sweep96
+timing_sweep96_TOP := svl_timing_tb
+timing_sweep96_MODULE := test_timing_sweep96
+timing_sweep96_PARAMS := P=96
+timing_sweep96_FILELIST := dv/tb/sources.f
+
+.PHONY: timing-sweep96
+timing-sweep96:
+	$(MAKE) sim-timing_sweep96 BUILD=$(BUILD)
