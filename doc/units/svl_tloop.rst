@@ -649,9 +649,10 @@ time-out. A time-out that falls just after the clear leaves the longest wait,
 up to ``T`` blocks plus one acquisition. No run lost or repeated a sample after
 lock.
 
-Each run covers about 20,000 symbols after lock. ``make timing-sweep`` runs
-200,000 symbols per point, with and without sinusoidal timing jitter, outside
-CI, and its figures are not recorded here. The loop delay limits how fast a
+Each run covers about 20,000 symbols after lock. ``make timing-sweep`` and
+``make timing-sweep96`` run 200,000 symbols per point, with and without
+sinusoidal timing jitter, outside CI, and their figures are in the targets
+document. The loop delay limits how fast a
 jitter can be tracked, more so in the large build, where a block holds three
 times as many symbols. Near 1e-4 cycles per symbol (about 1 MHz in the small
 build) the loop amplifies jitter instead of tracking it. The requirement names
