@@ -651,9 +651,9 @@ lock.
 
 Each run covers about 20,000 symbols after lock. ``make timing-sweep`` and
 ``make timing-sweep96`` run 200,000 symbols per point, with and without
-sinusoidal timing jitter, outside CI, and their figures are in the targets
-document. The loop delay limits how fast a
-jitter can be tracked, more so in the large build, where a block holds three
-times as many symbols. Near 1e-4 cycles per symbol (about 1 MHz in the small
-build) the loop amplifies jitter instead of tracking it. The requirement names
+sinusoidal timing jitter, outside CI, and their figures are in
+``doc/targets.rst``. The loop delay limits how fast a jitter can be tracked,
+more so in the large build, where a block holds three times as many symbols.
+Near 1e-4 cycles per symbol (about 1 MHz in the small build) the loop
+amplifies jitter instead of tracking it. The requirement names
 no jitter amplitude or rate, so no tolerance point is specified here.
