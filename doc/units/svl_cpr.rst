@@ -7,8 +7,10 @@ takes the fourth power of every symbol, averages it over a sliding window of
 2N+1 symbols and unwraps the quarter angle across the block. The parallel
 second-order DPLL of "A Novel Low-Latency Parallel Architecture for Digital
 PLL with Application to Ultra-High Speed Carrier Recovery Systems" (Section
-2.3) then tracks what is left of the symbol angle. The sum of both phases
-rotates every symbol. The unit also forms the equalizer error for a quarter
+2.3) then tracks what is left of the symbol angle. During acquisition a
+frequency aid in the integral path of the DPLL pulls in residual offsets up
+to 1/(8T), and it switches itself off once the residual it measures has
+settled. The sum of both phases rotates every symbol. The unit also forms the equalizer error for a quarter
 of the symbols of each block and returns it in the equalizer output frame.
 
 The two polarizations are processed identically and independently. They share
@@ -41,7 +43,7 @@ Ports
      - FOE phase of lane 0 and per-lane step of the same block
    * - ``restart_i``
      - 1
-     - relock pulse
+     - restart pulse (relock, loss of signal or a timing acquisition restart)
    * - ``x_o``, ``y_o``
      - ``sym_t [P]``
      - rotated symbols
@@ -59,7 +61,7 @@ Ports
      - valid and epoch of the error block
    * - ``stat_o``
      - ``stat_cpr_t``
-     - integral path frequency per polarization
+     - integral path frequency and CPR lock per polarization
 
 Timing
 ------
@@ -97,6 +99,12 @@ step can see.
      - ramp and lane low bits
    * - 30
      - low-bit sums, proportional loop cycle
+   * - 31
+     - lane errors
+   * - 32
+     - wrapped lane differences of the aid
+   * - 33
+     - aid block sum, then the aid gate
    * - 35
      - total phase of every lane and its table values
    * - 36
@@ -133,8 +141,14 @@ Number formats
        modulo 2^40
    * - integral error sum ``D``
      - signed, 16-bit angle units with 16 fraction bits, 48 bits
-   * - quarter-turn count ``N``
-     - signed, 16 bits
+   * - stored frequency ``f``
+     - signed, in [-2^37, 2^37), the format of ``psi``
+   * - aid block sum ``A``
+     - signed, 16-bit angle units, ``|A| <= P * 2^13``
+   * - aid average ``G``
+     - signed, ``A`` units with 3 fraction bits, 24 bits
+   * - aid increment ``a``
+     - signed, the format of ``f``, 40 bits
 
 ``rsat(v, s, w)`` denotes round half up by s bits followed by saturation to w
 signed bits, ``(v + 2^(s-1)) >> s`` with an arithmetic shift. ``>>`` on a
@@ -171,6 +185,20 @@ epoch.
      - ``Ki = 2^-ki_shift`` applied to the block-mean error (see below)
    * - ``l2``
      - integral latency: ``l = 2`` when set, else ``l = 1``
+   * - ``aid_en``
+     - frequency aid enable. When low the aid increment is zero. The gate,
+       the lock bit and the no-lock count run in either case.
+   * - ``aid_shift``
+     - aid gain, 0 to 15
+   * - ``aid_count``
+     - blocks in a row on one side of the threshold that switch the gate.
+       0 acts as 1.
+   * - ``aid_thresh``
+     - residual frequency threshold of the gate in units of 2^-20 cycles per
+       symbol
+   * - ``nolock_blocks``
+     - blocks in a row with the gate on after which the DPLL is cleared, 0
+       for never
 
 ``mod_i`` selects the 16QAM forms of three steps: the ring selection of V&V,
 the nearest-point detector of the DPLL and the equalizer errors. The
@@ -181,13 +209,17 @@ Restart and reset
 
 After reset and after a restart the loop and history state is zero: the V&V
 window history, the unwrap carry and previous raw phase, the DPLL phase
-``psi``, the frequency ``f``, the stored integral sums ``D``, the stored
-quarter-turn counts ``N`` and the error phase counter. A restart acts at a block boundary. Blocks that entered before
+``psi``, the frequency ``f``, the stored integral sums ``D``, the aid state
+and the error phase counter. A restart acts at a block boundary. Blocks that entered before
 or in the cycle of ``restart_i`` finish with the old state. The first valid
 block entering after that cycle is block 0 and sees every state at zero.
 Configuration and latency are not affected. A restart held high for many
 cycles makes every valid block in that time block 0, so the state stays at
 zero, and the first valid block after the last high cycle starts the loops.
+
+The top drives ``restart_i`` on a relock, during loss of signal and on every
+restart of timing acquisition, so each of these clears the frequency and
+re-arms the aid of both polarizations.
 
 Ring classes
 ------------
@@ -283,61 +315,57 @@ The DPLL works on ``phi_k = (theta_k - vv_k) mod 2^16``. Block b uses the
 state ``psi(b)`` (block-start phase, proportional and integral parts together)
 and ``f(b)`` (integral frequency per symbol), and forms:
 
-1. Frequency. ``f(b) = (f(b-1) + step(D(b-l))) mod 2^40``, with
+1. Frequency. The block frequency is
+   ``u(b) = f(b-1) + j(b) + a(b-5)``, taken exactly, with the integral step
+   ``j(b) = sign40(step(D(b-l)) mod 2^40)`` and the aid increment ``a`` of
+   the block five blocks earlier (see Frequency aid).
    ``step(D) = D >> s`` for ``s = ki_shift + M - 8 >= 0`` and ``D << -s``
    otherwise. ``M = ceil(log2(P))`` (5 in the small build, 7 in the large), so
-   ``Ki = 2^-ki_shift`` acts on the block mean in the small build.
+   ``Ki = 2^-ki_shift`` acts on the block mean in the small build. The stored
+   frequency is ``f(b) = min(max(u(b), -2^37), 2^37 - 1)``, so it saturates
+   at +/-1/(8T) and never wraps. The block itself uses ``u(b) mod 2^40`` in
+   steps 7 and 8.
 2. Ramp. ``c_k = (((phi_k * 2^24 - k * g) mod 2^40) >> 24) mod 2^14`` with the
    ramp frequency ``g = f(b-3)``.
 3. Lane errors. With ``p = (psi(b) >> 24) mod 2^14`` and
    ``t_k = (c_k - p) mod 2^14``, ``eps_k = t_k - 2^13`` for an inner or outer
    symbol. For a middle-ring symbol ``eps_k = t_k - 3356`` when
    ``t_k < 2^13`` and ``eps_k = t_k - 13028`` otherwise.
-4. Ramp correction. ``delta = sign40(f(b-1) - f(b-3)) >> 16``, where
-   ``sign40`` reads the 40-bit difference modulo 2^40 as signed, so delta is
-   signed with 8 fraction bits.
+4. Ramp correction. ``delta = (f(b-1) - f(b-3)) >> 16``, signed with 8
+   fraction bits.
 5. Sums. ``S = sum_k eps_k``, ``T = sum_k (P-1-k) * eps_k`` and
    ``S8 = S * 2^8 - (P*(P-1)/2) * delta``.
-6. Integral sum. ``D(b) = S8 * 2^8 - T * 2^(16 - kp_shift) - N(b-9) * 2^30``,
-   exact, with 16 fraction bits, where N is the quarter-turn count of step 9.
+6. Integral sum. ``D(b) = S8 * 2^8 - T * 2^(16 - kp_shift)``, exact, with 16
+   fraction bits.
 7. Next block-start phase.
-   ``psi(b+1) = (psi(b) + S8 * 2^(16 - kp_shift) + P * f(b)) mod 2^40``.
+   ``psi(b+1) = (psi(b) + S8 * 2^(16 - kp_shift) + P * u(b)) mod 2^40``.
 8. Lane phase. With ``pre_m = eps_0 + ... + eps_m`` and
    ``pre8_m = pre_m * 2^8 - (m*(m+1)/2) * delta``,
-   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + (m+1) * f(b)) mod 2^40``,
+   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + (m+1) * u(b)) mod 2^40``,
    and the DPLL phase of lane m is ``w_m >> 24``.
-9. Quarter-turn count. With ``eps8_k = eps_k * 2^8 - k * delta`` (so that
-   ``pre8_m`` is the sum of ``eps8_0 .. eps8_m``) and ``pre8_(-1) = 0``,
-   ``v_k = eps8_k - (pre8_(k-1) >> kp_shift)`` and
-   ``n_k = sat8((v_k + 2^21) >> 22)``, where ``sat8`` clamps to [-128, 127].
-   ``N(b) = n_0 + ... + n_(P-1)``.
 
 The middle ring has two points in every quarter turn, at pi/4 -/+ atan(1/2).
 With ``H = 4836 = round(2^14 * atan(1/2) / (pi/2))`` they sit at
 ``2^13 - H = 3356`` and ``2^13 + H = 13028``, and the nearest of them is the
 reference, so ``eps_k`` is the angle to the nearest 16QAM point of the ring.
 The boundary between them lies at ``t_k = 2^13`` and at the quarter-turn
-wrap, so the detector keeps the period pi/2 of the QPSK one. Step 9 treats
-every ring alike, so a middle-ring lane is corrected by whole quarter turns and
-never by the spacing of its two points.
+wrap, so the detector keeps the period pi/2 of the QPSK one.
 
 ``kp_shift``, ``ki_shift`` and l are those of block b. With l = 1, block b
 uses the integral sums of every block up to b - 1, and with l = 2 up to b - 2.
 A change of l between epochs uses one ``D`` twice or skips one. A block with
-``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = N(b) = psi(b+1) =
-0``. Step 8 at m = P-1 equals step 7. ``D`` is held in 48 bits and N in 16
-bits, two's complement, and neither can overflow.
+``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
+Step 8 at m = P-1 equals step 7. ``D`` is held in 48 bits, two's complement,
+and cannot overflow. ``u`` needs 41 bits.
 
-Without its last term, ``D(b)`` is the linearised sum
-``sum_k (1 - Kp*(P-1-k)) * eps_k`` of the corrected errors. That sum is exact
-only while no lane error, taken against its own lane phase, leaves
-[-pi/4, pi/4). During pull-in nearly every block has such lanes and the
-linearised sum then carries no frequency information. Step 9 compares each
-lane error with its own lane phase, as the reference paper does, and counts the
-quarter turns that this removes. The count needs the error prefix, so it is
-ready seven cycles after the loop cycle, and it enters the integral sum nine
-blocks later. The integral path proper keeps its latency l. The count is zero
-while no lane wraps, so the small-signal response is unchanged.
+``D(b)`` is the linearised sum ``sum_k (1 - Kp*(P-1-k)) * eps_k`` of the
+corrected errors. That sum is exact only while no lane error, taken against
+its own lane phase, leaves [-pi/4, pi/4). During pull-in nearly every block
+has such lanes, the linearised sum then carries no frequency information, and
+the loop alone pulls in only about 0.03 cycles per symbol at P = 32. The
+frequency aid below supplies the pull-in. The quarter-turn count of earlier
+versions of this unit is removed, because it entered the integral sum nine
+blocks late and still fell short of the capture target.
 
 The ramp of step 2 uses the frequency of three blocks earlier, because the
 lane low bits ``c_k`` and their sums are formed two cycles ahead of the loop
@@ -376,6 +404,107 @@ is registered a cycle ahead.
 The integral sum of a block is formed in its own loop cycle, and the next
 loop cycle adds its step. The integral phase is folded into ``psi``, so it is
 part of the common compare threshold and never a per-lane term.
+
+Frequency aid
+-------------
+
+The aid measures the residual frequency of every block from its lane errors
+``eps_k`` (step 3, every ring class) and adds a multiple of it to the DPLL
+frequency while its gate is on. Block b of the aid is numbered like the loop,
+from the latest restart or DPLL clear, and the aid state of block -1 is
+``eps_(P-1) = 0``, ``G = 0``, gate on, ``run = 0`` and ``idle = 0``.
+
+1. Lane differences. ``d_0 = wrap14(eps_0(b) - eps_(P-1)(b-1))`` and
+   ``d_k = wrap14(eps_k(b) - eps_(k-1)(b))`` for k = 1 to P-1, where
+   ``wrap14`` reduces modulo 2^14 into [-2^13, 2^13), that is [-pi/4, pi/4).
+2. Block sum. ``A(b) = d_0 + ... + d_(P-1)``. ``A(b) / P`` is the residual
+   frequency in 16-bit angle units per symbol, unambiguous up to 1/(8T).
+3. Aid increment. ``a(b) = A(b) * 2^(24 - M - aid_shift)`` when ``aid_en`` is
+   set and the gate was on before block b, else ``a(b) = 0``. It enters the
+   block frequency ``u(b+5)`` of step 1, so the aid latency is five blocks.
+   Blocks below 5 get ``a(b-5) = 0``.
+4. Average. ``G(b) = G(b-1) + A(b) - (G(b-1) >> 3)``. ``G / 8`` follows the
+   block sum with a time constant of eight blocks.
+5. Sides. Block b is low when ``2 * |G(b)| < P * aid_thresh`` and high when
+   ``|G(b)| >= P * aid_thresh``, so the gate switches off below the threshold
+   and on again only from twice the threshold.
+6. Gate. With the gate on, ``run`` counts the low blocks in a row (a block
+   that is not low sets it to 0). With the gate off, it counts the high
+   blocks in a row. When ``run`` reaches ``max(aid_count, 1)``, the gate
+   changes state and ``run`` is set to 0.
+7. Lock. ``stat_o.lock[p]`` is high while the gate of polarization p is off.
+   It takes the gate state after the latest valid block that passed step 6,
+   and it is low after reset. The first block after a restart or a DPLL
+   clear starts from the gate on, so the lock bit normally falls there.
+8. No-lock count. ``idle(b) = idle(b-1) + 1`` when the gate is on after
+   block b, else 0, saturating at 2^16 - 1. When ``nolock_blocks`` is not
+   zero and ``idle(b)`` equals it, block ``b + 34`` of the same polarization
+   becomes the first block of a DPLL clear. ``idle`` stays 0 for the blocks
+   b + 1 to b + 33.
+
+The aid and the gate use the configuration of the block being processed, so
+a new epoch changes the gain, threshold and counts from its first block on
+without touching the gate state, the average or the counts.
+
+A DPLL clear acts on one polarization as a restart acts on the DPLL. The
+cleared block is DPLL block 0. ``psi``, ``f``, ``D``, the ramp history and the
+aid state of that polarization restart from zero, so the gate is on again. The
+V&V state, the error phase counter, the block numbering of the other
+polarization and the latency are not affected. A restart cancels a clear that
+is still waiting.
+
+The aid gain acts on the block sum scaled by 2^-M like the integral sum, so
+in the large build it is 0.75 times the nominal 2^-aid_shift per block. The
+lane errors of a block carry the ramp of ``f(b-3)`` and the proportional step
+of the previous block, and these terms largely cancel over the sum, which
+without wraps equals ``eps_(P-1)(b) - eps_(P-1)(b-1)``. The wraps of step 1
+are what count the quarter turns of a residual ramp and make the sum a
+frequency measure. After lock the sum reads about zero, and the average keeps
+single-block wraps from reaching the gate.
+
+Integral path by cycle
+----------------------
+
+Both builds use the same schedule. The products by P, by ``P*(P-1)/2`` and
+by ``m+1`` are one shifted operand per set bit (P = 32 is one operand, P = 96
+two). The cycles are those of the timing table for block b.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - integral path
+   * - 29
+     - The loop input registers take ``a(b-5)`` from the aid history, the
+       integral shift split into left and right amounts, and every Kp shift
+       amount.
+   * - 30
+     - Loop cycle. ``step(D(b-l))`` is a shift of the registered ``D``. It
+       and ``a(b-5)`` enter ``psi(b+1)`` as carry-save operands beside
+       ``P * f(b-1)``, with no carry-propagate add between them and the
+       ``psi`` register. ``D(b)`` is summed and registered. ``u(b)`` is added
+       and saturated into ``f`` and its copies. ``delta(b+1)`` is selected
+       from three differences formed from registers. The lane products
+       ``(m+1) * f(b-1)`` are formed from the registered copies of ``f`` and
+       registered with ``j(b)`` and ``a(b-5)``.
+   * - 31
+     - ``(m+1) * u(b)`` as ``(m+1) * f(b-1)`` plus the shifted copies of
+       ``j(b)`` and ``a(b-5)``. Wrapped lane differences of the aid.
+   * - 32
+     - Lane base ``psi(b) + (m+1) * u(b)``, the ramp correction and the V&V
+       phase. Aid block sum ``A(b)``.
+   * - 33
+     - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
+       aid history.
+   * - 35
+     - Lane phase ``w_m`` and its table values.
+
+With l = 1 the integral sum of block b therefore enters the phase of block
+b + 2 and the frequency, lane phases and proportional sums of block b + 1,
+whose loop cycle can be the next cycle. With l = 2 it enters one block later.
+The aid measured on block b reaches block b + 5, the earliest block whose loop
+input is chosen after ``a(b)`` is written with at most one idle between valid
+blocks.
 
 Output rotation
 ---------------
@@ -472,7 +601,7 @@ Status
 
 ``stat_o.freq[p]`` is ``f >> 24`` (the integer part, signed) of polarization p,
 taken from the latest valid block that has passed the loop cycle. It is zero
-after reset.
+after reset. ``stat_o.lock[p]`` is the lock bit of the frequency aid.
 
 Floating-point model
 --------------------
@@ -589,18 +718,19 @@ Known limits
 - At P = 32 and Kp = 2^-4 the loop peaks by about 16 dB, so the capture and
   jitter targets at those settings are expected to fail.
 - The ramp lag costs about 0.23 dB of peaking at P = 32 and Kp = 2^-5.
-- The quarter-turn count reaches the integral sum nine blocks after its block,
-  outside the integral latency l of at most 2 blocks.
-- No bit-true model of the 16QAM forms is in the suite yet. ``make
-  sim-cpr_qam`` and ``make sim-cpr_qam96`` check them from the ports alone:
-  after lock the output lies on the 16QAM grid (error vector magnitude below
-  0.11 at 22 dB SNR, 0.079 and 0.083 measured at P = 32), and every error has
-  the size its definition gives, within rounding and, for the decision error,
-  the 1.5 table steps by which beta can differ from the two rotations.
-- The loop pulls in up to about 0.03 cycles per symbol at P = 32, Kp = 2^-5
-  and Ki = 2^-7 in the floating-point model, far short of the 0.1/T capture
-  target. The per-lane sum of the reference paper gets no further at these
-  settings.
+- ``make sim-cpr_qam`` and ``make sim-cpr_qam96`` also check the 16QAM forms
+  from the ports alone: after lock the output lies on the 16QAM grid (error
+  vector magnitude below 0.11 at 22 dB SNR, 0.079 and 0.083 measured at
+  P = 32), and every error has the size its definition gives, within rounding
+  and, for the decision error, the 1.5 table steps by which beta can differ
+  from the two rotations.
+- Without the aid the loop pulls in up to about 0.03 cycles per symbol at
+  P = 32, Kp = 2^-5 and Ki = 2^-7 in the floating-point model. The per-lane
+  sum of the reference paper gets no further at these settings.
+- A gate threshold above the residual that the proportional path can hold
+  (about Kp/8 cycles per symbol) can leave the loop slipping with the gate
+  off, because the slipping loop reads below twice the threshold. The reset
+  thresholds lie below that bound.
 - The input must not resume after two idle cycles in a row (valid, idle, idle,
   valid), because the lookahead of the first block would then miss the next
   one. An assertion checks it. A stream that stops is allowed.
