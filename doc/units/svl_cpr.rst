@@ -642,37 +642,75 @@ prints the responses below (10 GBd, small-signal phase transfer).
      - 102 MHz
      - 0.50 dB
 
-The same run gives the pull-in over 3000 blocks at P = 32, Kp = 2^-5,
-Ki = 2^-7, l = 1 and 10 dB SNR (final integral frequency in cycles per symbol,
-QPSK, V&V off).
+``dv/model/dpll_float.py`` also holds the frequency aid and the frequency
+limit in the form above, without quantization, and ``make dpll-float`` runs
+the pull-in and gate figures below (QPSK, V&V off, l = 1, 3000 blocks).
+
+Without the aid the loop keeps no offset beyond its proportional range. The
+final frequency at P = 32, Kp = 2^-5, Ki = 2^-7 and 10 dB SNR was:
 
 .. list-table::
    :header-rows: 1
 
-   * - offset
-     - this unit
-     - without the quarter-turn count
+   * - offset (cycles per symbol)
+     - this unit without the aid
      - per-lane sum of the reference paper
    * - 0.005
-     - 0.0051
      - -0.0025
      - 0.0051
    * - 0.010
-     - 0.0099
      - 0.0015
      - 0.0099
    * - 0.020
-     - 0.0199
      - -0.0041
      - 0.0199
    * - 0.030
-     - 0.0301
      - -0.0020
      - 0.0301
    * - 0.050
-     - 0.0289
      - 0.0011
      - 0.0209
+
+With the aid at its reset settings (``aid_shift`` 3, ``aid_thresh`` 1049,
+about 0.001 cycles per symbol, ``aid_count`` 16) every offset of +/-0.1,
++/-0.05 (one sign), -0.02 and 0.005 cycles per symbol was captured over two
+seeds. The table gives the largest final frequency error and the latest block
+in which the gate switched off. Ki of the large build is given as the
+``ki_shift`` of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - 16 dB
+     - 13 dB
+     - 10 dB
+   * - P = 32, Kp = 2^-4, Ki = 2^-7
+     - 0.00014, block 72
+     - 0.00013, block 124
+     - 0.00025, block 1003
+   * - P = 32, Kp = 2^-5, Ki = 2^-7
+     - 0.00005, block 64
+     - 0.00007, block 84
+     - 0.00008, block 650
+   * - P = 32, Kp = 2^-5, Ki = 2^-10
+     - 0.00001, block 78
+     - 0.00002, block 97
+     - 0.00003, block 587
+   * - P = 96, Kp = 2^-6, ``ki_shift`` 8
+     - 0.00001, block 62
+     - 0.00002, block 72
+     - 0.00003, block 170
+   * - P = 96, Kp = 2^-6, ``ki_shift`` 10
+     - 0.00001, block 69
+     - 0.00001, block 73
+     - 0.00001, block 142
+
+At the SNR of BER 1e-3 (QPSK at 11.4 dB, 16QAM at 19.4 dB) the gate made no
+change after its first switch-off in 3000 blocks at offsets 0, 0.01 and
+-0.05 with two seeds, in every row above, except at P = 96 with ``ki_shift``
+10 in 16QAM. There the run at offset 0.01 switched on and off once more with
+both seeds during the pull-in.
 
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
