@@ -81,8 +81,58 @@ module svl_cpr
     end
   end
 
-  // TAG PIPELINE
+  // DPLL CLEAR
+  // A no-lock count that expires on block b clears the DPLL of its
+  // polarization from block b + CLEAR_LEAD on. The blocks after b that have
+  // already entered are counted off, and the rest are let in until that
+  // block arrives.
+  localparam int WAIT_W = $clog2(CLEAR_LEAD + 1);
+
+  logic [1:0] nolock;
+  logic [1:0] clear;
+  logic [1:0] clear_wait_q;
+  logic [1:0][WAIT_W-1:0] clear_left_q;
+  logic [1:0][3:0] loop_age_q;
+  int entered;  // valid blocks behind the one that expired
+
   cpr_tag_t [TAGS-1:0] tag;
+
+  always_comb begin
+    entered = 0;
+    for (int s = 1; s <= ST_AID; s++) begin
+      entered += int'(tag[s].side.valid);
+    end
+  end
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_clear
+    logic [WAIT_W-1:0] left;
+
+    always_comb begin
+      left = nolock[pol] ? WAIT_W'(ST_AID - entered) : clear_left_q[pol];
+      clear[pol] = side_i.valid && (nolock[pol] || clear_wait_q[pol]) && left == 0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clear_wait_q[pol] <= 1'b0;
+        clear_left_q[pol] <= '0;
+        loop_age_q[pol] <= '0;
+      end else begin
+        if (restart_i || clear[pol]) begin
+          clear_wait_q[pol] <= 1'b0;
+        end else if (nolock[pol] || clear_wait_q[pol]) begin
+          clear_wait_q[pol] <= 1'b1;
+          clear_left_q[pol] <= side_i.valid ? left - 1'b1 : left;
+        end
+        if (side_i.valid) begin
+          if (first || clear[pol]) loop_age_q[pol] <= 4'd1;
+          else if (loop_age_q[pol] != 4'hf) loop_age_q[pol] <= loop_age_q[pol] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // TAG PIPELINE
   cpr_tag_t tag_in;
   cpr_tag_t [TAGS-1:1] tag_q;
 
@@ -98,6 +148,15 @@ module svl_cpr
     tag_in.kp_shift = cfg.kp_shift;
     tag_in.ki_shift = cfg.ki_shift;
     tag_in.l2 = cfg.l2;
+    tag_in.aid_en = cfg.aid_en;
+    tag_in.aid_shift = cfg.aid_shift;
+    tag_in.aid_count = cfg.aid_count;
+    tag_in.aid_thresh = cfg.aid_thresh;
+    tag_in.nolock_blocks = cfg.nolock_blocks;
+    tag_in.clear = clear;
+    for (int pol = 0; pol < 2; pol++) begin
+      tag_in.loop_age[pol] = (first || clear[pol]) ? 4'd0 : loop_age_q[pol];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,6 +193,16 @@ module svl_cpr
     logic [P-1:0][PHASE_W-1:0] phase;
     trig_split_t [P-1:0] trig;
     logic [P-1:0] middle;
+    cpr_tag_t [TAGS-1:0] loop_tag;
+
+    // The DPLL counts its blocks from the latest restart or clear of its own.
+    always_comb begin
+      for (int s = 0; s < TAGS; s++) begin
+        loop_tag[s] = tag[s];
+        loop_tag[s].first = tag[s].first || tag[s].clear[pol];
+        loop_tag[s].age = tag[s].loop_age[pol];
+      end
+    end
 
     // The symbols wait here rather than their angles, because the rotation
     // needs them later anyway.
@@ -196,13 +265,15 @@ module svl_cpr
     ) u_dpll (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .tag_i   (tag),
+        .tag_i   (loop_tag),
         .phi_i   (phi),
         .vv_i    (vv),
         .middle_i(middle),
         .phase_o (phase),
         .trig_o  (trig),
-        .freq_o  (stat_o.freq[pol])
+        .freq_o  (stat_o.freq[pol]),
+        .lock_o  (stat_o.lock[pol]),
+        .nolock_o(nolock[pol])
     );
 
     svl_cpr_rotate #(
@@ -230,7 +301,6 @@ module svl_cpr
   assign err_side_o.valid = tag[ST_ERR_OUT].side.valid;
   assign err_side_o.epoch = tag[ST_ERR_OUT].side.epoch;
   assign err_phase_o = tag[ST_ERR_OUT].phase;
-  assign stat_o.lock = '0;
 
   // ASSERTIONS
   `SVL_ASSERT_INIT(a_lanes, P % 4 == 0 && P >= 2 * VV_HALF_MAX)

@@ -13,7 +13,9 @@ module svl_cpr_dpll
     input  logic        [      P-1:0]              middle_i,  // register ST_VV
     output logic        [      P-1:0][PHASE_W-1:0] phase_o,   // total phase + 32, ST_PHASE
     output trig_split_t [      P-1:0]              trig_o,    // table values of phase_o
-    output logic signed [PHASE_W-1:0]              freq_o
+    output logic signed [PHASE_W-1:0]              freq_o,
+    output logic                                   lock_o,
+    output logic                                   nolock_o   // a DPLL clear is due
 );
 
   `include "svl_assert.svh"
@@ -33,12 +35,16 @@ module svl_cpr_dpll
     return m * (m + 1) / 2;
   endfunction
 
+  localparam int RAMP_COPIES = (P + COPY_LANES - 1) / COPY_LANES;
+
   // LOOP OUTPUTS
-  logic signed [WRAP_W-1:0] wrap_next;  // quarter-turn count for the next loop cycle
+  logic [LOOP_W-1:0] aid_next;  // aid increment for the next loop cycle
   logic [PHASE_W-1:0] freq;  // integer part of the latest frequency
   logic [P-1:0][PRE_W-1:0] eps_q;
   logic [LOOP_W-1:0] block_psi_q;
-  logic [LOOP_W-1:0] block_freq_q;
+  logic [RAMP_COPIES-1:0][LOOP_W-1:0] freq_copy;
+  logic [RAMP_COPIES-1:0][LOOP_W-1:0] block_step_q;
+  logic [RAMP_COPIES-1:0][LOOP_W-1:0] block_aid_q;
   logic [CORR_W-1:0] block_delta_q;
 
   // RAMP
@@ -47,7 +53,7 @@ module svl_cpr_dpll
   // depends on whether one of the two blocks in between is an idle. The loop
   // makes that choice a cycle ahead and registers the ramp frequency. The
   // lane ramp k*f enters as one shifted copy of f per set bit of k.
-  logic [(P+COPY_LANES-1)/COPY_LANES-1:0][LOOP_W-1:0] ramp_freq;
+  logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq;
   logic [P-1:0][QW-1:0] low_q;
   logic [P-1:0] middle_ramp_q;
   logic ramp_zero;  // for the block at ST_PHI in the next cycle
@@ -108,10 +114,12 @@ module svl_cpr_dpll
       .wsum_i       (offset_wsum),
       .span_i       (span),
       .wspan_i      (wspan),
-      .wrap_i       (wrap_next),
+      .aid_i        (aid_next),
       .eps_o        (eps_q),
       .psi_o        (block_psi_q),
-      .freq_o       (block_freq_q),
+      .freq_copy_o  (freq_copy),
+      .step_o       (block_step_q),
+      .aid_o        (block_aid_q),
       .delta_o      (block_delta_q),
       .ramp_zero_i  (ramp_zero),
       .ramp_newest_i(ramp_newest),
@@ -120,6 +128,19 @@ module svl_cpr_dpll
   );
 
   assign freq_o = freq;
+
+  // FREQUENCY AID
+  svl_cpr_aid #(
+      .P(P)
+  ) u_aid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tag_i   (tag_i),
+      .eps_i   (eps_q),
+      .aid_o   (aid_next),
+      .lock_o  (lock_o),
+      .nolock_o(nolock_o)
+  );
 
   // ERROR PREFIX
   logic [P-1:0][PRE_W-1:0] prefix;
@@ -148,46 +169,81 @@ module svl_cpr_dpll
   );
 
   // LANE BASE
-  // The block part of every lane phase, psi + (m+1)*f less the ramp correction
+  // The block part of every lane phase, psi + (m+1)*u less the ramp correction
   // times Kp, is formed beside the prefix, so the lane phase itself is one
-  // shift and one add.
+  // shift and one add. (m+1)*f(b-1) is formed in the loop cycle from the
+  // frequency copies. The newest step and aid follow as one shifted copy
+  // each per set bit of m+1, so no carry-propagate add lies between them and
+  // the frequency register.
+  logic [P-1:0][LOOP_W-1:0] ramp_old_q;
   logic [P-1:0][LOOP_W-1:0] ramp_q;
   logic signed [P-1:0][PRE8_W-1:0] tri_first_q;
   logic [LOOP_W-1:0] psi_first_q;
   logic [P-1:0][PHASE_W-1:0] vv_first_q;
-  logic [CORR_W-1:0] delta_first_q;
-  logic [CORR_W-1:0] delta_second_q;
   logic [P-1:0][LOOP_W-1:0] base_q;
   logic [P-1:0][LOOP_W-1:0] base_late;
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
-      logic [LOOP_W-1:0] ramp;  // (m+1)*f, one shifted copy per set bit
+      logic [LOOP_W-1:0] ramp;
       ramp = '0;
       for (int i = 0; i <= LOG_P; i++) begin
-        if (((m + 1) >> i) % 2 == 1) ramp = ramp + (block_freq_q << i);
+        if (((m + 1) >> i) % 2 == 1) ramp = ramp + (freq_copy[m/COPY_LANES] << i);
+      end
+      ramp_old_q[m] <= ramp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      logic [LOOP_W-1:0] ramp;
+      ramp = ramp_old_q[m];
+      for (int i = 0; i <= LOG_P; i++) begin
+        if (((m + 1) >> i) % 2 == 1) begin
+          ramp = ramp + (block_step_q[m/COPY_LANES] << i) + (block_aid_q[m/COPY_LANES] << i);
+        end
       end
       ramp_q[m] <= ramp;
       tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q));
     end
-    psi_first_q   <= block_psi_q;
-    delta_first_q <= block_delta_q;
-    vv_first_q    <= vv_late;
+    psi_first_q <= block_psi_q;
+    vv_first_q  <= vv_late;
+  end
+
+  // Kp and the enable reach each group of lanes from a copy of their own.
+  localparam int GROUPS = RAMP_COPIES;
+
+  (* keep *) logic [GROUPS-1:0][5:0] base_up_q;
+  (* keep *) logic [GROUPS-1:0] base_en_q;
+  (* keep *) logic [GROUPS-1:0][5:0] lane_up_q;
+  (* keep *) logic [GROUPS-1:0] lane_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_up_q <= '0;
+      base_en_q <= '0;
+      lane_up_q <= '0;
+      lane_en_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        base_up_q[g] <= 6'(FRAC_W - CORR_FRAC_W) - 6'(tag_i[ST_EPS].kp_shift);
+        base_en_q[g] <= tag_i[ST_EPS].dpll_en;
+        lane_up_q[g] <= 6'(FRAC_W) - 6'(tag_i[ST_DPLL-2].kp_shift);
+        lane_en_q[g] <= tag_i[ST_DPLL-2].dpll_en;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    int up;
-    up = FRAC_W - CORR_FRAC_W - int'(tag_i[ST_EPS+1].kp_shift);
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] bias;  // V&V phase plus the table rounding
       bias = {vv_first_q[m] + PHASE_W'(TABLE_BIAS), FRAC_W'(0)};
-      if (tag_i[ST_EPS+1].dpll_en) begin
-        base_q[m] <= psi_first_q + ramp_q[m] - (LOOP_W'($signed(tri_first_q[m])) << up) + bias;
+      if (base_en_q[m/COPY_LANES]) begin
+        base_q[m] <= psi_first_q + ramp_q[m] - (LOOP_W'($signed(tri_first_q[m])) << base_up_q[m/COPY_LANES]) + bias;
       end else begin
         base_q[m] <= bias;
       end
     end
-    delta_second_q <= delta_first_q;
   end
 
   svl_pipe #(
@@ -200,30 +256,7 @@ module svl_cpr_dpll
       .q_o   (base_late)
   );
 
-  // RAMP CORRECTION OF THE LANES
-  logic signed [P-1:0][PRE8_W-1:0] tri_q;  // triangle(m) * delta
-  logic signed [P-1:0][PRE8_W-1:0] lane_delta_q;  // m * delta
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < P; m++) begin
-      tri_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(delta_second_q));
-      lane_delta_q[m] <= PRE8_W'(m) * PRE8_W'($signed(delta_second_q));
-    end
-  end
-
   // LANE PHASE
-  logic [P-1:0][PRE_W-1:0] eps_late;
-
-  svl_pipe #(
-      .WIDTH(P * PRE_W),
-      .DEPTH(ST_DPLL - ST_EPS - 1)
-  ) u_eps_pipe (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (eps_q),
-      .q_o   (eps_late)
-  );
-
   // The lane phase carries the V&V phase and the table rounding already, so
   // it is the total phase that the rotation reads. Its table values are
   // registered here, because the phase register alone would drive the table
@@ -232,96 +265,17 @@ module svl_cpr_dpll
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] lane;
       lane = base_late[m];
-      if (tag_i[ST_DPLL-1].dpll_en) begin
-        lane = lane + (LOOP_W'($signed(prefix[m])) << (FRAC_W - int'(tag_i[ST_DPLL-1].kp_shift)));
+      if (lane_en_q[m/COPY_LANES]) begin
+        lane = lane + (LOOP_W'($signed(prefix[m])) << lane_up_q[m/COPY_LANES]);
       end
       phase_o[m] <= PHASE_W'(lane >> FRAC_W);
       trig_o[m]  <= trig_split(lane[LOOP_W-1-:TABLE_INDEX_W]);
     end
   end
 
-  // QUARTER-TURN COUNT
-  // Each lane error is compared with its own lane phase, the form of the
-  // reference paper, and the quarter turns removed from it are counted. The
-  // count reaches the integral sum WRAP_LAG blocks later and gives the loop its
-  // pull-in, which the linearised sum alone lacks.
-  logic signed [LANE_WRAP_W-1:0] lane_wrap_q[P];
-  logic signed [WRAP_W-1:0] block_wrap;
-  localparam int NEWER = WRAP_LAG - 1 - (ST_WRAP - ST_SUMS);
-  localparam int HIST = NEWER + 2;
-
-  logic signed [WRAP_W-1:0] wrap_hist_q[HIST];  // newest first
-
-  // Each lane compares against the prefix of the lanes before it. The shifted
-  // prefix and the corrected error are registered first, and the count is
-  // rounded in the next cycle.
-  logic signed [PRE8_W-1:0] shifted_q[P];
-  logic signed [PRE8_W-1:0] eps8_q[P];
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < P; m++) begin
-      logic signed [PRE8_W-1:0] earlier;  // pre8 of the lanes below m
-      if (m == 0) earlier = '0;
-      else earlier = (PRE8_W'($signed(prefix[m-1])) <<< CORR_FRAC_W) - tri_q[m-1];
-      shifted_q[m] <= earlier >>> tag_i[ST_DPLL-1].kp_shift;
-      eps8_q[m] <= (PRE8_W'($signed(eps_late[m])) <<< CORR_FRAC_W) - lane_delta_q[m];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < P; m++) begin
-      logic signed [PRE8_W-1:0] lane_err;
-      lane_err = eps8_q[m] - shifted_q[m];
-      lane_wrap_q[m] <= LANE_WRAP_W'(sat(
-          (64'(lane_err) + (64'sd1 <<< (QW + CORR_FRAC_W - 1))) >>> (QW + CORR_FRAC_W), LANE_WRAP_W
-      ));
-    end
-  end
-
-  always_comb begin
-    block_wrap = '0;
-    for (int m = 0; m < P; m++) begin
-      block_wrap = block_wrap + WRAP_W'(lane_wrap_q[m]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wrap_hist_q <= '{default: '0};
-    end else if (tag_i[ST_WRAP].side.valid) begin
-      wrap_hist_q[0] <= tag_i[ST_WRAP].dpll_en ? block_wrap : '0;
-      for (int j = 1; j < HIST; j++) begin
-        wrap_hist_q[j] <= wrap_hist_q[j-1];
-      end
-    end
-  end
-
-  // The count of block b - WRAP_LAG sits NEWER places back, or one more when
-  // a stage between the loop and the count holds an idle. The choice
-  // is made for the block one stage ahead of the loop and registered there.
-  int pending;  // valid blocks between the loop and the count, next cycle
-
-  always_comb begin
-    logic signed [WRAP_W-1:0] newer;
-    logic signed [WRAP_W-1:0] older;
-    pending = 0;
-    for (int s = ST_SUMS; s < ST_WRAP; s++) begin
-      pending += int'(tag_i[s].side.valid);
-    end
-    newer = tag_i[ST_WRAP].side.valid ? wrap_hist_q[NEWER-1] : wrap_hist_q[NEWER];
-    older = tag_i[ST_WRAP].side.valid ? wrap_hist_q[NEWER] : wrap_hist_q[NEWER+1];
-    if (tag_i[ST_RAMP].age < 4'(WRAP_LAG)) wrap_next = '0;
-    else if (pending == ST_WRAP - ST_SUMS) wrap_next = newer;
-    else wrap_next = older;
-  end
-
   `SVL_ASSERT_INIT(a_loop_stages, ST_PHI == ST_VV && ST_RAMP == ST_PHI + 1)
   `SVL_ASSERT_INIT(a_sum_stages, ST_SUMS == ST_RAMP + 1 && ST_EPS == ST_SUMS + 1)
-  `SVL_ASSERT_INIT(a_phase_stage, ST_PHASE == ST_DPLL && ST_WRAP == ST_DPLL + 1)
-  `SVL_ASSERT(
-      a_wrap_source,
-      tag_i[ST_RAMP].side.valid && tag_i[ST_RAMP].age >= 4'(WRAP_LAG) |-> pending >= ST_WRAP - ST_SUMS - 1,
-      clk_i, rst_ni)
+  `SVL_ASSERT_INIT(a_phase_stage, ST_PHASE == ST_DPLL && ST_AID < ST_DPLL)
   `SVL_ASSERT(
       a_ramp_source,
       tag_i[ST_PHI].side.valid && tag_i[ST_PHI].age >= 4'(RAMP_LAG) |-> tag_i[ST_RAMP].side.valid || tag_i[ST_SUMS].side.valid,

@@ -26,12 +26,14 @@ module svl_cpr_loop
     input logic [WSUM_W-1:0] wsum_i,  // sum of (P-1-k) (c_k - o_k)
     input logic [SPAN_W-1:0] span_i,  // MID_SPAN times the middle lanes
     input logic [WSPAN_W-1:0] wspan_i,  // the same, weighted
-    input logic [WRAP_W-1:0] wrap_i,  // quarter-turn count, WRAP_LAG blocks old
+    input logic [LOOP_W-1:0] aid_i,  // aid increment, AID_LAG blocks old
     input logic ramp_zero_i,  // ramp of the next cycle is zero
     input logic ramp_newest_i,  // ramp of the next cycle reads freq_q
     output logic [P-1:0][PRE_W-1:0] eps_o,  // lane errors
     output logic [LOOP_W-1:0] psi_o,  // block-start phase of the block
-    output logic [LOOP_W-1:0] freq_o,  // frequency of the block
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] freq_copy_o,  // f(b-1) in the loop cycle of b
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] step_o,  // integral step of the block
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] aid_o,  // aid increment of the block
     output logic [CORR_W-1:0] delta_o,  // ramp correction of the block
     output logic [PHASE_W-1:0] freq_q_o,  // integer part of the latest frequency
     output logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
@@ -66,14 +68,14 @@ module svl_cpr_loop
   logic [P-1:0] middle_q;
   logic signed [SUM_W-1:0] sum_q;
   logic [SPAN_W-1:0] span_q;
-  logic signed [WRAP_W-1:0] wrap_q;
+  logic [LOOP_W-1:0] aid_q;
 
   always_ff @(posedge clk_i) begin
     low_q <= low_i;
     middle_q <= middle_i;
     sum_q <= sum_i;
     span_q <= span_i;
-    wrap_q <= wrap_i;
+    aid_q <= aid_i;
   end
 
   // The integral shift is split into its two directions ahead of the loop,
@@ -229,7 +231,14 @@ module svl_cpr_loop
   );
 
   // INTEGRAL STEP
+  localparam int FREQ_W = LOOP_W + 2;  // u = f + step + aid, exact
+  localparam logic [LOOP_W-1:0] FREQ_HIGH = LOOP_W'((64'd1 << FREQ_LIMIT_LOG) - 1);
+  localparam logic [LOOP_W-1:0] FREQ_LOW = LOOP_W'(-(64'sd1 <<< FREQ_LIMIT_LOG));
+
   logic [LOOP_W-1:0] freq_step;
+  logic signed [FREQ_W-1:0] freq_sum;
+  logic freq_high;
+  logic freq_low;
   logic [LOOP_W-1:0] freq_new;
 
   always_comb begin
@@ -240,7 +249,12 @@ module svl_cpr_loop
       shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
       freq_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
     end
-    freq_new = freq_prev + freq_step;
+    freq_sum = FREQ_W'($signed(freq_prev)) + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_q));
+    freq_high = freq_sum > FREQ_W'($signed(FREQ_HIGH));
+    freq_low = freq_sum < FREQ_W'($signed(FREQ_LOW));
+    if (freq_high) freq_new = FREQ_HIGH;
+    else if (freq_low) freq_new = FREQ_LOW;
+    else freq_new = LOOP_W'(freq_sum);
   end
 
   // NEXT BLOCK-START PHASE
@@ -256,7 +270,7 @@ module svl_cpr_loop
   localparam int TRI_W = $clog2(TRI + 1);
   localparam int TRI_BITS = $countones(TRI);
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
-  localparam int DSUM_NEGATED = 6 + TRI_BITS + ((REST > 0) ? 1 : 0);
+  localparam int DSUM_NEGATED = 5 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
   logic [5:0] shift_high_q;
   logic [5:0] shift_rest_q;
@@ -297,12 +311,14 @@ module svl_cpr_loop
     logic [LOOP_W-1:0] threshold_rest;
     logic [LOOP_W-1:0] freq_prev_rest;
     logic [LOOP_W-1:0] freq_step_rest;
+    logic [LOOP_W-1:0] aid_rest;
     logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
     logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
     threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
     threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
     freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
     freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
+    aid_rest = (REST > 0) ? aid_q << REST_LOG : '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
@@ -326,6 +342,8 @@ module svl_cpr_loop
         + freq_prev_rest
         + (freq_step << HIGH_LOG)
         + freq_step_rest
+        + (aid_q << HIGH_LOG)
+        + aid_rest
         + LOOP_W'(NEGATED);
   end
 
@@ -359,16 +377,30 @@ module svl_cpr_loop
         + ~(DSUM_W'(weight_sum) << shift_weight_q)
         + ~(DSUM_W'(weight_carry) << shift_weight_q)
         + (threshold[QW-1] ? '0 : wspan_up_q)
-        + ~(DSUM_W'(wrap_q) <<< (QW + SUM_FRAC_W))
         + DSUM_W'(DSUM_NEGATED);
   end
 
   // STATE UPDATE
   // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
-  // correction f(b) - f(b-2) takes one add after the integral step.
+  // correction f(b) - f(b-2) takes one add after the integral step. At a
+  // limit both differences are taken from the limit instead, formed beside
+  // the sum and chosen once it is known.
   logic [LOOP_W-1:0] step_q;
+  logic [LOOP_W-1:0] step_new;
   logic [LOOP_W-1:0] freq_diff;
-  assign freq_diff = step_q + freq_step;
+
+  always_comb begin
+    if (freq_high) begin
+      step_new  = FREQ_HIGH - freq_prev;
+      freq_diff = FREQ_HIGH - freq_prev2;
+    end else if (freq_low) begin
+      step_new  = FREQ_LOW - freq_prev;
+      freq_diff = FREQ_LOW - freq_prev2;
+    end else begin
+      step_new  = freq_step + aid_q;
+      freq_diff = step_q + freq_step + aid_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +422,7 @@ module svl_cpr_loop
       dsum_hist_q <= dsum_prev;
       if (tag.dpll_en) begin
         freq_q  <= freq_new;
-        step_q  <= freq_step;
+        step_q  <= step_new;
         dsum_q  <= dsum_new;
         delta_q <= CORR_W'($signed(freq_diff) >>> (FRAC_W - CORR_FRAC_W));
       end else begin
@@ -444,18 +476,33 @@ module svl_cpr_loop
   assign ramp_freq_d = ramp_zero_i ? '0 : ramp_newest_i ? freq_next : freq_hist_next;
 
   // One copy per group of lanes keeps the fan-out of the ramp products low.
+  // The lane base takes (m+1) * f(b-1) from the frequency copies, formed in
+  // the loop cycle, and adds the newest step and aid as shifted operands.
   for (genvar c = 0; c < RAMP_COPIES; c++) begin : g_ramp
     (* keep *) logic [LOOP_W-1:0] ramp_freq_q;
+    (* keep *) logic [LOOP_W-1:0] freq_copy_q;
+    (* keep *) logic [LOOP_W-1:0] step_copy_q;
+    (* keep *) logic [LOOP_W-1:0] aid_copy_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ramp_freq_q <= '0;
+        freq_copy_q <= '0;
       end else begin
         ramp_freq_q <= ramp_freq_d;
+        freq_copy_q <= freq_next;
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      step_copy_q <= freq_step;
+      aid_copy_q  <= aid_q;
+    end
+
     assign ramp_freq_o[c] = ramp_freq_q;
+    assign freq_copy_o[c] = freq_copy_q;
+    assign step_o[c] = step_copy_q;
+    assign aid_o[c] = aid_copy_q;
   end
 
   // LANE ERRORS
@@ -468,7 +515,6 @@ module svl_cpr_loop
       else eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET + MID_SPAN);
     end
     psi_o   <= psi_cur;
-    freq_o  <= freq_new;
     delta_o <= delta_cur;
   end
 

@@ -10,9 +10,12 @@ package svl_cpr_pkg;
   localparam int CORR_W = LOOP_W - FRAC_W + CORR_FRAC_W;  // ramp correction per symbol
   localparam int SUM_FRAC_W = 16;  // fraction bits of the integral sum
   localparam int DSUM_W = 48;  // integral sum of one block, below 2^46 in magnitude
-  localparam int WRAP_W = 16;  // quarter-turn count of one block
-  localparam int LANE_WRAP_W = 8;  // quarter-turn count of one lane, saturated
-  localparam int WRAP_LAG = 9;  // blocks from a wrap count to its integral sum
+  localparam int FREQ_LIMIT_LOG = LOOP_W - 3;  // frequency saturates at +/-2^37, 1/(8T)
+  localparam int AID_LAG = 5;  // blocks from an aid measure to the frequency it moves
+  localparam int AID_AVG_SHIFT = 3;  // leak of the aid gate average
+  localparam int AID_AVG_W = 24;  // gate average, 3 fraction bits
+  localparam int AID_RUN_W = 8;
+  localparam int AID_IDLE_W = 16;
   localparam int RAMP_LAG = 3;  // blocks from a frequency to the ramp that uses it
   localparam int COPY_LANES = 8;  // lanes served by one copy of a loop register
   localparam int VV_W = 14;  // squared and fourth-power components
@@ -60,7 +63,8 @@ package svl_cpr_pkg;
   localparam int ST_EPS = ST_SUMS + 1;  // lane errors and block state
   localparam int ST_DPLL = ST_EPS + 4;  // DPLL lane phase
   localparam int ST_PHASE = ST_DPLL;  // total phase plus 32, for the table
-  localparam int ST_WRAP = ST_DPLL + 1;  // quarter-turn counts of the lanes
+  localparam int ST_AID = ST_EPS + 2;  // aid block sum after the lane differences
+  localparam int CLEAR_LEAD = ST_AID + 1;  // blocks from a no-lock count to its DPLL clear
   localparam int ST_OUT = LAT_CPR;
   localparam int ST_ERR_OUT = LAT_CPR_ERR;
   localparam int TAGS = LAT_CPR_ERR + 1;
@@ -78,6 +82,13 @@ package svl_cpr_pkg;
     logic [3:0] kp_shift;
     logic [4:0] ki_shift;
     logic       l2;
+    logic        aid_en;
+    logic [3:0]  aid_shift;
+    logic [7:0]  aid_count;
+    logic [15:0] aid_thresh;
+    logic [15:0] nolock_blocks;
+    logic [1:0]       clear;     // first block of a DPLL clear, per polarization
+    logic [1:0][3:0]  loop_age;  // DPLL block number, saturated at 15
   } cpr_tag_t;
 
   // round(4096 * sin(2*pi*i/1024)), i = 0..256
