@@ -519,9 +519,9 @@ estimator on, V&V off and the DPLL on.
    * - EQ_CORR
      - 32768
    * - CPR_AID
-     - AID_EN 1, AID_SHIFT 4, AID_COUNT 16, AID_THRESH 64
+     - AID_EN 1, AID_SHIFT 3, AID_COUNT 16, AID_THRESH 1049
    * - CPR_NOLOCK
-     - 0
+     - 4096
    * - TL_ACQ
      - TIMEOUT 0
 

@@ -54,10 +54,10 @@ module svl_regs
   localparam logic [4:0] MU_DD_RESET = (P == 32) ? 5'd12 : 5'd13;
   localparam logic [4:0] MU_RDE_RESET = (P == 32) ? 5'd13 : 5'd14;
   localparam logic AID_EN_RESET = 1'b1;
-  localparam logic [3:0] AID_SHIFT_RESET = 4'd4;
+  localparam logic [3:0] AID_SHIFT_RESET = 4'd3;
   localparam logic [7:0] AID_COUNT_RESET = 8'd16;
-  localparam logic [15:0] AID_THRESH_RESET = 16'd64;
-  localparam logic [15:0] NOLOCK_RESET = 16'd0;
+  localparam logic [15:0] AID_THRESH_RESET = 16'd1049;
+  localparam logic [15:0] NOLOCK_RESET = 16'd4096;
   localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = 16'd0;
 
   // ADDRESS MAP
