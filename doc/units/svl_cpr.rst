@@ -341,7 +341,7 @@ and ``f(b)`` (integral frequency per symbol), and forms:
    ``psi(b+1) = (psi(b) + S8 * 2^(16 - kp_shift) + P * u(b)) mod 2^40``.
 8. Lane phase. With ``pre_m = eps_0 + ... + eps_m`` and
    ``pre8_m = pre_m * 2^8 - (m*(m+1)/2) * delta``,
-   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + (m+1) * u(b)) mod 2^40``,
+   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + m * u(b)) mod 2^40``,
    and the DPLL phase of lane m is ``w_m >> 24``.
 
 The middle ring has two points in every quarter turn, at pi/4 -/+ atan(1/2).
@@ -355,8 +355,16 @@ wrap, so the detector keeps the period pi/2 of the QPSK one.
 uses the integral sums of every block up to b - 1, and with l = 2 up to b - 2.
 A change of l between epochs uses one ``D`` twice or skips one. A block with
 ``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
-Step 8 at m = P-1 equals step 7. ``D`` is held in 48 bits, two's complement,
-and cannot overflow. ``u`` needs 41 bits.
+Its lane errors are still formed by steps 2 and 3 from ``psi(b)`` and
+``f(b-3)``, and the frequency aid processes it like any other block.
+``D`` is held in 48 bits, two's complement, and cannot overflow. ``u`` needs
+41 bits.
+
+``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
+against it, and lane m lies m symbols later. Step 8 therefore adds
+``m * u(b)`` and step 7 advances ``psi`` by P symbols. The reference paper
+writes the same prediction as ``(m+1) * f`` from the phase of the last symbol
+of the previous block.
 
 ``D(b)`` is the linearised sum ``sum_k (1 - Kp*(P-1-k)) * eps_k`` of the
 corrected errors. That sum is exact only while no lane error, taken against
@@ -428,10 +436,12 @@ from the latest restart or DPLL clear, and the aid state of block -1 is
 5. Sides. Block b is low when ``2 * |G(b)| < P * aid_thresh`` and high when
    ``|G(b)| >= P * aid_thresh``, so the gate switches off below the threshold
    and on again only from twice the threshold.
-6. Gate. With the gate on, ``run`` counts the low blocks in a row (a block
-   that is not low sets it to 0). With the gate off, it counts the high
-   blocks in a row. When ``run`` reaches ``max(aid_count, 1)``, the gate
-   changes state and ``run`` is set to 0.
+6. Gate. ``run`` has 8 bits. With the gate on, ``run`` counts the low blocks
+   in a row (a block that is not low sets it to 0). With the gate off, it
+   counts the high blocks in a row. When ``run`` after the block is at least
+   ``max(aid_count, 1)``, the gate changes state and ``run`` is set to 0, so
+   an epoch that lowers ``aid_count`` below the current count switches the
+   gate at the next counted block.
 7. Lock. ``stat_o.lock[p]`` is high while the gate of polarization p is off.
    It takes the gate state after the latest valid block that passed step 6,
    and it is low after reset. The first block after a restart or a DPLL
@@ -450,8 +460,8 @@ A DPLL clear acts on one polarization as a restart acts on the DPLL. The
 cleared block is DPLL block 0. ``psi``, ``f``, ``D``, the ramp history and the
 aid state of that polarization restart from zero, so the gate is on again. The
 V&V state, the error phase counter, the block numbering of the other
-polarization and the latency are not affected. A restart cancels a clear that
-is still waiting.
+polarization and the latency are not affected. A restart whose first block
+is at or before the block that a clear waits for cancels that clear.
 
 The aid gain acts on the block sum scaled by 2^-M like the integral sum, so
 in the large build it is 0.75 times the nominal 2^-aid_shift per block. The
@@ -466,7 +476,7 @@ Integral path by cycle
 ----------------------
 
 Both builds use the same schedule. The products by P, by ``P*(P-1)/2`` and
-by ``m+1`` are one shifted operand per set bit (P = 32 is one operand, P = 96
+by m are one shifted operand per set bit (P = 32 is one operand, P = 96
 two). The cycles are those of the timing table for block b.
 
 .. list-table::
@@ -485,13 +495,13 @@ two). The cycles are those of the timing table for block b.
        ``psi`` register. ``D(b)`` is summed and registered. ``u(b)`` is added
        and saturated into ``f`` and its copies. ``delta(b+1)`` is selected
        from three differences formed from registers. The lane products
-       ``(m+1) * f(b-1)`` are formed from the registered copies of ``f`` and
+       ``m * f(b-1)`` are formed from the registered copies of ``f`` and
        registered with ``j(b)`` and ``a(b-5)``.
    * - 31
-     - ``(m+1) * u(b)`` as ``(m+1) * f(b-1)`` plus the shifted copies of
-       ``j(b)`` and ``a(b-5)``. Wrapped lane differences of the aid.
+     - ``m * u(b)`` as ``m * f(b-1)`` plus the shifted copies of ``j(b)`` and
+       ``a(b-5)``. Wrapped lane differences of the aid.
    * - 32
-     - Lane base ``psi(b) + (m+1) * u(b)``, the ramp correction and the V&V
+     - Lane base ``psi(b) + m * u(b)``, the ramp correction and the V&V
        phase. Aid block sum ``A(b)``.
    * - 33
      - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
