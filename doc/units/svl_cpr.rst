@@ -142,7 +142,7 @@ Number formats
    * - integral error sum ``D``
      - signed, 16-bit angle units with 16 fraction bits, 48 bits
    * - stored frequency ``f``
-     - signed, in [-2^37, 2^37), the format of ``psi``
+     - signed, the format of ``psi``, 42 bits
    * - aid block sum ``A``
      - signed, 16-bit angle units, ``|A| <= P * 2^13``
    * - aid average ``G``
@@ -315,24 +315,25 @@ The DPLL works on ``phi_k = (theta_k - vv_k) mod 2^16``. Block b uses the
 state ``psi(b)`` (block-start phase, proportional and integral parts together)
 and ``f(b)`` (integral frequency per symbol), and forms:
 
-1. Frequency. The block frequency is
-   ``u(b) = f(b-1) + j(b) + a(b-5)``, taken exactly, with the integral step
-   ``j(b) = sign40(step(D(b-l)) mod 2^40)`` and the aid increment ``a`` of
-   the block five blocks earlier (see Frequency aid).
+1. Frequency. ``f(b) = f(b-1) + j(b) + a(b-5)``, taken exactly, with the
+   integral step ``j(b) = sign40(step(D(b-l)) mod 2^40)`` and the aid
+   increment ``a`` of the block five blocks earlier (see Frequency aid).
    ``step(D) = D >> s`` for ``s = ki_shift + M - 8 >= 0`` and ``D << -s``
    otherwise. ``M = ceil(log2(P))`` (5 in the small build, 7 in the large), so
-   ``Ki = 2^-ki_shift`` acts on the block mean in the small build. The stored
-   frequency is ``f(b) = min(max(u(b), -2^37), 2^37 - 1)``, so it saturates
-   at +/-1/(8T) and never wraps. The block itself uses ``u(b) mod 2^40`` in
-   steps 7 and 8.
+   ``Ki = 2^-ki_shift`` acts on the block mean in the small build. Limit:
+   when ``f(b-1) >= 2^37``, a ``j(b)`` or ``a(b-5)`` that is not negative is
+   replaced by 0, and when ``f(b-1) < -2^37``, a negative one is replaced by
+   0. The frequency therefore stops at the first value at or beyond
+   +/-1/(8T) and never wraps. ``u(b) = f(b) mod 2^40`` is the frequency that
+   steps 7 and 8 use.
 2. Ramp. ``c_k = (((phi_k * 2^24 - k * g) mod 2^40) >> 24) mod 2^14`` with the
-   ramp frequency ``g = f(b-3)``.
+   ramp frequency ``g = f(b-3) mod 2^40``.
 3. Lane errors. With ``p = (psi(b) >> 24) mod 2^14`` and
    ``t_k = (c_k - p) mod 2^14``, ``eps_k = t_k - 2^13`` for an inner or outer
    symbol. For a middle-ring symbol ``eps_k = t_k - 3356`` when
    ``t_k < 2^13`` and ``eps_k = t_k - 13028`` otherwise.
-4. Ramp correction. ``delta = (f(b-1) - f(b-3)) >> 16``, signed with 8
-   fraction bits.
+4. Ramp correction. ``delta = ((f(b-1) - f(b-3)) >> 16) mod 2^24``, read as
+   a signed 24-bit value with 8 fraction bits.
 5. Sums. ``S = sum_k eps_k``, ``T = sum_k (P-1-k) * eps_k`` and
    ``S8 = S * 2^8 - (P*(P-1)/2) * delta``.
 6. Integral sum. ``D(b) = S8 * 2^8 - T * 2^(16 - kp_shift)``, exact, with 16
@@ -357,8 +358,7 @@ A change of l between epochs uses one ``D`` twice or skips one. A block with
 ``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
 Its lane errors are still formed by steps 2 and 3 from ``psi(b)`` and
 ``f(b-3)``, and the frequency aid processes it like any other block.
-``D`` is held in 48 bits, two's complement, and cannot overflow. ``u`` needs
-41 bits.
+``D`` is held in 48 bits, two's complement, and cannot overflow. ``f`` stays within 41 bits.
 
 ``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
 against it, and lane m lies m symbols later. Step 8 therefore adds
@@ -489,12 +489,12 @@ two). The cycles are those of the timing table for block b.
        integral shift split into left and right amounts, and every Kp shift
        amount.
    * - 30
-     - Loop cycle. ``step(D(b-l))`` is a shift of the registered ``D``. It
-       and ``a(b-5)`` enter ``psi(b+1)`` as carry-save operands beside
-       ``P * f(b-1)``, with no carry-propagate add between them and the
-       ``psi`` register. ``D(b)`` is summed and registered. ``u(b)`` is added
-       and saturated into ``f`` and its copies. ``delta(b+1)`` is selected
-       from three differences formed from registers. The lane products
+     - Loop cycle. ``step(D(b-l))`` is a shift of the registered ``D``. The
+       limit drops it or ``a(b-5)`` by the top bits of ``f(b-1)``. Both
+       enter ``psi(b+1)`` as carry-save operands beside ``P * f(b-1)``, with
+       no carry-propagate add between them and the ``psi`` register.
+       ``D(b)`` is summed and registered. ``f(b)``, its copies and
+       ``delta(b+1)`` are added and registered. The lane products
        ``m * f(b-1)`` are formed from the registered copies of ``f`` and
        registered with ``j(b)`` and ``a(b-5)``.
    * - 31
@@ -609,8 +609,9 @@ the sign of wanted minus actual.
 Status
 ------
 
-``stat_o.freq[p]`` is ``f >> 24`` (the integer part, signed) of polarization p,
-taken from the latest valid block that has passed the loop cycle. It is zero
+``stat_o.freq[p]`` is ``(f >> 24) mod 2^16`` (the integer part, signed) of
+polarization p, taken from the latest valid block that has passed the loop
+cycle, including the last block before a restart or a DPLL clear. It is zero
 after reset. ``stat_o.lock[p]`` is the lock bit of the frequency aid.
 
 Floating-point model
