@@ -85,7 +85,8 @@ module svl_cpr
   // A no-lock count that expires on block b clears the DPLL of its
   // polarization from block b + CLEAR_LEAD on. The blocks after b that have
   // already entered are counted off, and the rest are let in until that
-  // block arrives.
+  // block arrives. A restart whose first block comes no later drops the
+  // clear, because that block clears the DPLL anyway.
   localparam int WAIT_W = $clog2(CLEAR_LEAD + 1);
 
   logic [1:0] nolock;
@@ -94,22 +95,28 @@ module svl_cpr
   logic [1:0][WAIT_W-1:0] clear_left_q;
   logic [1:0][3:0] loop_age_q;
   int entered;  // valid blocks behind the one that expired
+  logic started;  // a restart has reached or passed the input since then
 
   cpr_tag_t [TAGS-1:0] tag;
 
   always_comb begin
     entered = 0;
+    started = restart_pending_q;
     for (int s = 1; s <= ST_AID; s++) begin
       entered += int'(tag[s].side.valid);
+      started |= tag[s].side.valid && tag[s].first;
     end
   end
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_clear
     logic [WAIT_W-1:0] left;
 
+    logic due;
+
     always_comb begin
-      left = nolock[pol] ? WAIT_W'(ST_AID - entered) : clear_left_q[pol];
-      clear[pol] = side_i.valid && (nolock[pol] || clear_wait_q[pol]) && left == 0;
+      due = (nolock[pol] && !started) || clear_wait_q[pol];
+      left = clear_wait_q[pol] ? clear_left_q[pol] : WAIT_W'(ST_AID - entered);
+      clear[pol] = side_i.valid && due && left == 0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,7 +127,7 @@ module svl_cpr
       end else begin
         if (restart_i || clear[pol]) begin
           clear_wait_q[pol] <= 1'b0;
-        end else if (nolock[pol] || clear_wait_q[pol]) begin
+        end else if (due) begin
           clear_wait_q[pol] <= 1'b1;
           clear_left_q[pol] <= side_i.valid ? left - 1'b1 : left;
         end

@@ -169,11 +169,11 @@ module svl_cpr_dpll
   );
 
   // LANE BASE
-  // The block part of every lane phase, psi + (m+1)*u less the ramp correction
+  // The block part of every lane phase, psi + m*u less the ramp correction
   // times Kp, is formed beside the prefix, so the lane phase itself is one
-  // shift and one add. (m+1)*f(b-1) is formed in the loop cycle from the
+  // shift and one add. m*f(b-1) is formed in the loop cycle from the
   // frequency copies. The newest step and aid follow as one shifted copy
-  // each per set bit of m+1, so no carry-propagate add lies between them and
+  // each per set bit of m, so no carry-propagate add lies between them and
   // the frequency register.
   logic [P-1:0][LOOP_W-1:0] ramp_old_q;
   logic [P-1:0][LOOP_W-1:0] ramp_q;
@@ -187,8 +187,8 @@ module svl_cpr_dpll
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] ramp;
       ramp = '0;
-      for (int i = 0; i <= LOG_P; i++) begin
-        if (((m + 1) >> i) % 2 == 1) ramp = ramp + (freq_copy[m/COPY_LANES] << i);
+      for (int i = 0; i < LOG_P; i++) begin
+        if ((m >> i) % 2 == 1) ramp = ramp + (freq_copy[m/COPY_LANES] << i);
       end
       ramp_old_q[m] <= ramp;
     end
@@ -198,8 +198,8 @@ module svl_cpr_dpll
     for (int m = 0; m < P; m++) begin
       logic [LOOP_W-1:0] ramp;
       ramp = ramp_old_q[m];
-      for (int i = 0; i <= LOG_P; i++) begin
-        if (((m + 1) >> i) % 2 == 1) begin
+      for (int i = 0; i < LOG_P; i++) begin
+        if ((m >> i) % 2 == 1) begin
           ramp = ramp + (block_step_q[m/COPY_LANES] << i) + (block_aid_q[m/COPY_LANES] << i);
         end
       end
@@ -211,11 +211,13 @@ module svl_cpr_dpll
   end
 
   // Kp and the enable reach each group of lanes from a copy of their own.
+  // A copy holds 15 - kp_shift, so each lane shifts by a four-bit amount
+  // after a fixed shift.
   localparam int GROUPS = RAMP_COPIES;
 
-  (* keep *) logic [GROUPS-1:0][5:0] base_up_q;
+  (* keep *) logic [GROUPS-1:0][3:0] base_up_q;
   (* keep *) logic [GROUPS-1:0] base_en_q;
-  (* keep *) logic [GROUPS-1:0][5:0] lane_up_q;
+  (* keep *) logic [GROUPS-1:0][3:0] lane_up_q;
   (* keep *) logic [GROUPS-1:0] lane_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,9 +228,9 @@ module svl_cpr_dpll
       lane_en_q <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        base_up_q[g] <= 6'(FRAC_W - CORR_FRAC_W) - 6'(tag_i[ST_EPS].kp_shift);
+        base_up_q[g] <= ~tag_i[ST_EPS].kp_shift;
         base_en_q[g] <= tag_i[ST_EPS].dpll_en;
-        lane_up_q[g] <= 6'(FRAC_W) - 6'(tag_i[ST_DPLL-2].kp_shift);
+        lane_up_q[g] <= ~tag_i[ST_DPLL-2].kp_shift;
         lane_en_q[g] <= tag_i[ST_DPLL-2].dpll_en;
       end
     end
@@ -239,7 +241,9 @@ module svl_cpr_dpll
       logic [LOOP_W-1:0] bias;  // V&V phase plus the table rounding
       bias = {vv_first_q[m] + PHASE_W'(TABLE_BIAS), FRAC_W'(0)};
       if (base_en_q[m/COPY_LANES]) begin
-        base_q[m] <= psi_first_q + ramp_q[m] - (LOOP_W'($signed(tri_first_q[m])) << base_up_q[m/COPY_LANES]) + bias;
+        base_q[m] <= psi_first_q + ramp_q[m]
+            - ((LOOP_W'($signed(tri_first_q[m])) << (FRAC_W - CORR_FRAC_W - 15)) << base_up_q[m/COPY_LANES])
+            + bias;
       end else begin
         base_q[m] <= bias;
       end
@@ -266,7 +270,7 @@ module svl_cpr_dpll
       logic [LOOP_W-1:0] lane;
       lane = base_late[m];
       if (lane_en_q[m/COPY_LANES]) begin
-        lane = lane + (LOOP_W'($signed(prefix[m])) << lane_up_q[m/COPY_LANES]);
+        lane = lane + ((LOOP_W'($signed(prefix[m])) << (FRAC_W - 15)) << lane_up_q[m/COPY_LANES]);
       end
       phase_o[m] <= PHASE_W'(lane >> FRAC_W);
       trig_o[m]  <= trig_split(lane[LOOP_W-1-:TABLE_INDEX_W]);

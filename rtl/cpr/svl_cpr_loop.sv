@@ -127,8 +127,9 @@ module svl_cpr_loop
 
   // STATE
   logic [LOOP_W-1:0] psi_q;  // block-start phase of the next block
-  logic [LOOP_W-1:0] freq_q;
-  logic [LOOP_W-1:0] freq_hist_q;
+  localparam int FREQ_W = LOOP_W + 2;  // stored frequency, beyond the limit by one step at most
+  logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_W-1:0] freq_hist_q;
   logic signed [DSUM_W-1:0] dsum_q;  // integral sum of the latest block
   logic signed [DSUM_W-1:0] dsum_hist_q;
   logic signed [CORR_W-1:0] delta_q;  // ramp correction for the next block
@@ -137,15 +138,13 @@ module svl_cpr_loop
   // loop, so no restart select sits in the loop cycle.
   logic [LOOP_W-1:0] psi_cur;
   logic [LOOP_W-1:0] freq_prev;
-  logic [LOOP_W-1:0] freq_prev2;
   logic signed [DSUM_W-1:0] dsum_prev;
   logic signed [DSUM_W-1:0] dsum_prev2;
   logic signed [CORR_W-1:0] delta_cur;
   logic [QW-1:0] threshold;
 
   assign psi_cur = psi_q;
-  assign freq_prev = freq_q;
-  assign freq_prev2 = freq_hist_q;
+  assign freq_prev = LOOP_W'(freq_q);
   assign dsum_prev = dsum_q;
   assign dsum_prev2 = dsum_hist_q;
   assign delta_cur = delta_q;
@@ -231,30 +230,29 @@ module svl_cpr_loop
   );
 
   // INTEGRAL STEP
-  localparam int FREQ_W = LOOP_W + 2;  // u = f + step + aid, exact
-  localparam logic [LOOP_W-1:0] FREQ_HIGH = LOOP_W'((64'd1 << FREQ_LIMIT_LOG) - 1);
-  localparam logic [LOOP_W-1:0] FREQ_LOW = LOOP_W'(-(64'sd1 <<< FREQ_LIMIT_LOG));
-
-  logic [LOOP_W-1:0] freq_step;
-  logic signed [FREQ_W-1:0] freq_sum;
-  logic freq_high;
-  logic freq_low;
-  logic [LOOP_W-1:0] freq_new;
+  // The limit drops a step or aid increment that would move a frequency
+  // already outside [-2^37, 2^37) further out. The test reads only the top
+  // bits of the stored frequency, so it stays off the adders.
+  logic [LOOP_W-1:0] freq_step;  // gated, as the block uses it
+  logic [LOOP_W-1:0] aid_step;
+  logic signed [FREQ_W-1:0] freq_new;
+  logic above;
+  logic below;
 
   always_comb begin
+    logic [LOOP_W-1:0] shifted_step;
     for (int c = 0; c < STEP_SLICES; c++) begin
       logic signed [DSUM_W-1:0] newest;
       logic [LOOP_W-1:0] shifted;
       newest = step_l2_q[c] ? dsum_prev2 : dsum_prev;
       shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
-      freq_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
+      shifted_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
     end
-    freq_sum = FREQ_W'($signed(freq_prev)) + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_q));
-    freq_high = freq_sum > FREQ_W'($signed(FREQ_HIGH));
-    freq_low = freq_sum < FREQ_W'($signed(FREQ_LOW));
-    if (freq_high) freq_new = FREQ_HIGH;
-    else if (freq_low) freq_new = FREQ_LOW;
-    else freq_new = LOOP_W'(freq_sum);
+    above = !freq_q[FREQ_W-1] && |freq_q[FREQ_W-2:FREQ_LIMIT_LOG];
+    below = freq_q[FREQ_W-1] && !(&freq_q[FREQ_W-2:FREQ_LIMIT_LOG]);
+    freq_step = (above && !shifted_step[LOOP_W-1]) || (below && shifted_step[LOOP_W-1]) ? '0 : shifted_step;
+    aid_step = (above && !aid_q[LOOP_W-1]) || (below && aid_q[LOOP_W-1]) ? '0 : aid_q;
+    freq_new = freq_q + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
   end
 
   // NEXT BLOCK-START PHASE
@@ -318,7 +316,7 @@ module svl_cpr_loop
     threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
     freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
     freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
-    aid_rest = (REST > 0) ? aid_q << REST_LOG : '0;
+    aid_rest = (REST > 0) ? aid_step << REST_LOG : '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
@@ -342,7 +340,7 @@ module svl_cpr_loop
         + freq_prev_rest
         + (freq_step << HIGH_LOG)
         + freq_step_rest
-        + (aid_q << HIGH_LOG)
+        + (aid_step << HIGH_LOG)
         + aid_rest
         + LOOP_W'(NEGATED);
   end
@@ -382,25 +380,13 @@ module svl_cpr_loop
 
   // STATE UPDATE
   // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
-  // correction f(b) - f(b-2) takes one add after the integral step. At a
-  // limit both differences are taken from the limit instead, formed beside
-  // the sum and chosen once it is known.
-  logic [LOOP_W-1:0] step_q;
-  logic [LOOP_W-1:0] step_new;
-  logic [LOOP_W-1:0] freq_diff;
+  // correction f(b) - f(b-2) takes one add after the integral step.
+  logic signed [FREQ_W-1:0] step_q;
+  logic signed [FREQ_W-1:0] step_new;
+  logic signed [FREQ_W:0] freq_diff;
 
-  always_comb begin
-    if (freq_high) begin
-      step_new  = FREQ_HIGH - freq_prev;
-      freq_diff = FREQ_HIGH - freq_prev2;
-    end else if (freq_low) begin
-      step_new  = FREQ_LOW - freq_prev;
-      freq_diff = FREQ_LOW - freq_prev2;
-    end else begin
-      step_new  = freq_step + aid_q;
-      freq_diff = step_q + freq_step + aid_q;
-    end
-  end
+  assign step_new  = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
+  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(freq_step)) + (FREQ_W + 1)'($signed(aid_step));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,18 +404,18 @@ module svl_cpr_loop
       dsum_hist_q <= '0;
       delta_q <= '0;
     end else if (tag.side.valid) begin
-      freq_hist_q <= freq_prev;
+      freq_hist_q <= freq_q;
       dsum_hist_q <= dsum_prev;
       if (tag.dpll_en) begin
         freq_q  <= freq_new;
         step_q  <= step_new;
         dsum_q  <= dsum_new;
-        delta_q <= CORR_W'($signed(freq_diff) >>> (FRAC_W - CORR_FRAC_W));
+        delta_q <= CORR_W'(freq_diff >>> (FRAC_W - CORR_FRAC_W));
       end else begin
         freq_q  <= '0;
-        step_q  <= -freq_prev;
+        step_q  <= -freq_q;
         dsum_q  <= '0;
-        delta_q <= CORR_W'($signed(-freq_prev2) >>> (FRAC_W - CORR_FRAC_W));
+        delta_q <= CORR_W'((-(FREQ_W + 1)'(freq_hist_q)) >>> (FRAC_W - CORR_FRAC_W));
       end
     end
   end
@@ -452,7 +438,19 @@ module svl_cpr_loop
     end
   end
 
-  assign freq_q_o = freq_q[FRAC_W+:PHASE_W];
+  // The status keeps its own copy, because a restart clears freq_q in the
+  // same cycle as the last block before it may update it.
+  logic [PHASE_W-1:0] stat_freq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_freq_q <= '0;
+    end else if (tag.side.valid) begin
+      stat_freq_q <= tag.dpll_en ? PHASE_W'(freq_new >>> FRAC_W) : '0;
+    end
+  end
+
+  assign freq_q_o = stat_freq_q;
 
   // RAMP FREQUENCY
   // The ramp reads freq_q or freq_hist_q as they will be in the next cycle, so
@@ -462,13 +460,13 @@ module svl_cpr_loop
   logic [LOOP_W-1:0] ramp_freq_d;
 
   always_comb begin
-    freq_next = freq_q;
-    freq_hist_next = freq_hist_q;
+    freq_next = LOOP_W'(freq_q);
+    freq_hist_next = LOOP_W'(freq_hist_q);
     if (tag_i.side.valid && tag_i.first) begin
       freq_next = '0;
       freq_hist_next = '0;
     end else if (tag.side.valid) begin
-      freq_next = tag.dpll_en ? freq_new : '0;
+      freq_next = tag.dpll_en ? LOOP_W'(freq_new) : '0;
       freq_hist_next = freq_prev;
     end
   end
@@ -496,7 +494,7 @@ module svl_cpr_loop
 
     always_ff @(posedge clk_i) begin
       step_copy_q <= freq_step;
-      aid_copy_q  <= aid_q;
+      aid_copy_q  <= aid_step;
     end
 
     assign ramp_freq_o[c] = ramp_freq_q;
