@@ -89,8 +89,18 @@ Design limits
 - The CPR integral path uses the frequency of three blocks earlier, corrected
   linearly to the previous block. In the float model this costs 0.23 dB of
   extra peaking at P = 32 and Kp = 2^-5.
-- The CPR quarter-turn count reaches the integral sum 9 blocks late, beyond the
-  l of at most 2 of the integral path. It only aids pull-in.
+- The CPR frequency aid reaches the frequency five blocks after the block it
+  measures, and its gain on the block sum is scaled by 2^-7 in the large
+  build, 0.75 times the nominal gain there.
+- In the float model at P = 96 the 16QAM pull-in at 19.4 dB can settle with
+  the gate off about a quarter turn per block (0.0029 cycles per symbol) away
+  from the offset, and the gate can switch on and off again during that
+  pull-in (``make dpll-float``, reset aid settings). The middle-ring lanes
+  make the lane differences ambiguous at that residual. QPSK and the small
+  build were not seen to do this.
+- The CPR frequency limit stops the frequency at the first value at or
+  beyond +/-1/(8T), which can exceed the limit by one integral step plus one
+  aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
 - Changing l between epochs uses one integral sum twice or skips one.
 - The DC and AGC loops of the front end can oscillate for ``dc_shift`` or
   ``agc_shift`` below 2 because of their loop delays of 5 and 8 blocks. The

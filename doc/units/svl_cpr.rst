@@ -632,26 +632,26 @@ prints the responses below (10 GBd, small-signal phase transfer).
      - 216 MHz
      - 0.45 dB
    * - P = 16, Kp = 2^-4, Ki = 2^-7, l = 1, block sum
-     - 216 MHz
-     - 8.1 dB
+     - 209 MHz
+     - 7.5 dB
    * - P = 16, Kp = 2^-4, Ki = 2^-7, l = 1, block mean
-     - 204 MHz
-     - 0.34 dB
+     - 203 MHz
+     - 0.30 dB
    * - P = 16, Kp = 2^-4, Ki = 2^-7, l = 2, block mean
-     - 195 MHz
-     - 0.35 dB
+     - 196 MHz
+     - 0.31 dB
    * - P = 16, Kp = 2^-4, Ki = 2^-7, l = 1, ramp of this unit
-     - 204 MHz
-     - 0.35 dB
+     - 203 MHz
+     - 0.31 dB
    * - P = 32, Kp = 2^-4, Ki = 2^-7, l = 1, ramp of this unit
      - 187 MHz
      - 15.9 dB
    * - P = 32, Kp = 2^-5, Ki = 2^-7, l = 1, ramp of this unit
      - 101 MHz
-     - 0.73 dB
+     - 0.69 dB
    * - P = 32, Kp = 2^-5, Ki = 2^-7, l = 1, exact ramp
-     - 102 MHz
-     - 0.50 dB
+     - 101 MHz
+     - 0.46 dB
 
 ``dv/model/dpll_float.py`` also holds the frequency aid and the frequency
 limit in the form above, without quantization, and ``make dpll-float`` runs
@@ -718,10 +718,12 @@ in which the gate switched off. Ki of the large build is given as the
      - 0.00001, block 142
 
 At the SNR of BER 1e-3 (QPSK at 11.4 dB, 16QAM at 19.4 dB) the gate made no
-change after its first switch-off in 3000 blocks at offsets 0, 0.01 and
--0.05 with two seeds, in every row above, except at P = 96 with ``ki_shift``
-10 in 16QAM. There the run at offset 0.01 switched on and off once more with
-both seeds during the pull-in.
+change after its first switch-off in 3000 blocks at offsets 0, 0.002, 0.01,
+-0.02 and -0.05 with two seeds, and every final frequency was within 0.0002
+cycles per symbol, in every row above except 16QAM at P = 96. There one run
+with ``ki_shift`` 8 and three with ``ki_shift`` 10 switched on and off again
+during the pull-in (up to 6 changes), and the worst final error was 0.0029
+and 0.0030 cycles per symbol, a quarter turn per block.
 
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The

@@ -89,7 +89,9 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
     freqs_out: a list that receives the stored frequency of every block.
     gate_out: a list that receives the aid state (True on) after every block.
     middle: a mask of 16QAM middle-ring symbols, or None for QPSK.
-    Returns the phase of every symbol, psi(n+m) including its own error.
+    Returns the phase of every symbol: the block-start phase, which is that
+    of lane 0, plus m times the frequency and Kp times the error prefix
+    including the lane's own error.
     """
     blocks = len(theta) // p
     lanes = np.arange(p)
@@ -116,7 +118,12 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
         mid = None if middle is None else middle[b * p:(b + 1) * p]
         step = ki * deltas[b - l] / scale if b - l >= start else 0.0
         boost = aids[b - aid.lag] if aid is not None and b - aid.lag >= start else 0.0
-        freq = freq_of(b - 1) + step + boost
+        previous = freq_of(b - 1)
+        if abs(previous) >= FREQ_LIMIT:
+            # the limit drops an increment that moves the frequency further out
+            step = 0.0 if step * previous > 0 else step
+            boost = 0.0 if boost * previous > 0 else boost
+        freq = previous + step + boost
         if ramp_lag is None:
             err = lane_error(seg - psi - lanes * freq, mid)
             corr = err
@@ -124,14 +131,14 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
             err = lane_error(seg - psi - lanes * freq_of(b - ramp_lag), mid)
             corr = err - lanes * (freq_of(b - 1) - freq_of(b - ramp_lag))
         prefix = np.cumsum(corr)
-        out[b * p:(b + 1) * p] = psi + kp * prefix + (lanes + 1) * freq
+        out[b * p:(b + 1) * p] = psi + kp * prefix + lanes * freq
         if lane_sum:
             lane_err = corr - kp * np.concatenate(([0.0], prefix[:-1]))
             delta = float(np.sum(wrap_quarter(lane_err + np.pi / 4)))
         else:
             delta = float(prefix[-1] - kp * np.dot(p - 1 - lanes, err))
         deltas.append(delta)
-        freqs.append(float(np.clip(freq, -FREQ_LIMIT, FREQ_LIMIT)))
+        freqs.append(freq)
         psi = psi + kp * prefix[-1] + p * freq
 
         if aid is None:
@@ -293,12 +300,15 @@ if __name__ == "__main__":
                     latest = max(latest, locked if locked is not None else 10**6)
             print(f"{name:24s} {snr:4.1f} dB: error {worst:.5f}  gate off by block {latest}")
 
-    print("gate changes after the first lock at the SNR of BER 1e-3, 3000 blocks, offsets 0, 0.01, -0.05, two seeds")
+    print("gate changes after the first lock at the SNR of BER 1e-3, 3000 blocks, offsets 0, 0.002, 0.01,"
+          " -0.02, -0.05, two seeds; worst final error (cycles/symbol)")
     for name, p, kp, ki in SETTINGS:
         for label, source, snr in (("QPSK 11.4 dB", qpsk, 11.4), ("16QAM 19.4 dB", qam16, 19.4)):
             changes = []
-            for offset in (0.0, 0.01, -0.05):
+            worst = 0.0
+            for offset in (0.0, 0.002, 0.01, -0.02, -0.05):
                 for seed in (1, 2):
                     err, locked, count = acquisition(p, kp, ki, RESET_AID, offset, snr, 3000, seed, source)
                     changes.append("never locked" if count is None else f"{count}")
-            print(f"{name:24s} {label}: " + " ".join(changes))
+                    worst = max(worst, abs(err))
+            print(f"{name:24s} {label}: " + " ".join(changes) + f"  error {worst:.5f}")
