@@ -183,54 +183,27 @@ module svl_cpr_dpll
   logic [P-1:0][LOOP_W-1:0] base_q;
   logic [P-1:0][LOOP_W-1:0] base_late;
 
-  // Both lane products go through carry-save trees, so each ends in a single
-  // carry-propagate add.
-  localparam int OLD_TERMS = LOG_P;
-  localparam int NEW_TERMS = 1 + 2 * LOG_P;
-
-  for (genvar m = 0; m < P; m++) begin : g_lane_ramp
-    logic [OLD_TERMS-1:0][LOOP_W-1:0] old_terms;
-    logic [NEW_TERMS-1:0][LOOP_W-1:0] new_terms;
-    logic [LOOP_W-1:0] old_sum;
-    logic [LOOP_W-1:0] old_carry;
-    logic [LOOP_W-1:0] new_sum;
-    logic [LOOP_W-1:0] new_carry;
-
-    always_comb begin
-      new_terms[0] = ramp_old_q[m];
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < P; m++) begin
+      logic [LOOP_W-1:0] ramp;
+      ramp = '0;
       for (int i = 0; i < LOG_P; i++) begin
-        old_terms[i] = ((m >> i) % 2 == 1) ? freq_copy[m/COPY_LANES] << i : '0;
-        new_terms[1+2*i] = ((m >> i) % 2 == 1) ? block_step_q[m/COPY_LANES] << i : '0;
-        new_terms[2+2*i] = ((m >> i) % 2 == 1) ? block_aid_q[m/COPY_LANES] << i : '0;
+        if ((m >> i) % 2 == 1) ramp = ramp + (freq_copy[m/COPY_LANES] << i);
       end
-    end
-
-    svl_cpr_csa #(
-        .N(OLD_TERMS),
-        .W(LOOP_W)
-    ) u_old (
-        .operand_i(old_terms),
-        .sum_o    (old_sum),
-        .carry_o  (old_carry)
-    );
-
-    svl_cpr_csa #(
-        .N(NEW_TERMS),
-        .W(LOOP_W)
-    ) u_new (
-        .operand_i(new_terms),
-        .sum_o    (new_sum),
-        .carry_o  (new_carry)
-    );
-
-    always_ff @(posedge clk_i) begin
-      ramp_old_q[m] <= old_sum + old_carry;
-      ramp_q[m] <= new_sum + new_carry;
+      ramp_old_q[m] <= ramp;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
+      logic [LOOP_W-1:0] ramp;
+      ramp = ramp_old_q[m];
+      for (int i = 0; i < LOG_P; i++) begin
+        if ((m >> i) % 2 == 1) begin
+          ramp = ramp + (block_step_q[m/COPY_LANES] << i) + (block_aid_q[m/COPY_LANES] << i);
+        end
+      end
+      ramp_q[m] <= ramp;
       tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q));
     end
     psi_first_q <= block_psi_q;

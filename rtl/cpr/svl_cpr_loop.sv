@@ -252,28 +252,8 @@ module svl_cpr_loop
     below = freq_q[FREQ_W-1] && !(&freq_q[FREQ_W-2:FREQ_LIMIT_LOG]);
     freq_step = (above && !shifted_step[LOOP_W-1]) || (below && shifted_step[LOOP_W-1]) ? '0 : shifted_step;
     aid_step = (above && !aid_q[LOOP_W-1]) || (below && aid_q[LOOP_W-1]) ? '0 : aid_q;
+    freq_new = freq_q + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
   end
-
-  // One carry-save level ahead of each add of three.
-  logic [2:0][FREQ_W:0] freq_terms;
-  logic [FREQ_W:0] freq_sum;
-  logic [FREQ_W:0] freq_carry;
-  logic [2:0][FREQ_W:0] diff_terms;
-  logic [FREQ_W:0] diff_sum;
-  logic [FREQ_W:0] diff_carry;
-
-  assign freq_terms = {(FREQ_W + 1)'(freq_q), (FREQ_W + 1)'($signed(freq_step)), (FREQ_W + 1)'($signed(aid_step))};
-
-  svl_cpr_csa #(
-      .N(3),
-      .W(FREQ_W + 1)
-  ) u_freq (
-      .operand_i(freq_terms),
-      .sum_o    (freq_sum),
-      .carry_o  (freq_carry)
-  );
-
-  assign freq_new = FREQ_W'(freq_sum + freq_carry);
 
   // NEXT BLOCK-START PHASE
   // psi + Kp*S8 + P*f with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
@@ -290,35 +270,35 @@ module svl_cpr_loop
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
   localparam int DSUM_NEGATED = 5 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
-  // Each shift register holds 15 - kp_shift, and every operand takes its
-  // fixed part of the shift first, so the variable part is four bits wide.
-  localparam int KP_MAX = 15;
-
-  logic [3:0] shift_high_q;
-  logic [3:0] shift_rest_q;
-  logic [3:0] shift_count_q;
-  logic [TRI_W-1:0][3:0] shift_delta_q;  // only the set bits of TRI are read
-  logic [TRI_W-1:0][3:0] shift_tri_q;  // integral sum
-  logic [QW-1:0][3:0] shift_span_q;  // only the set bits of MID_SPAN are read
-  logic [3:0] shift_weight_q;  // integral sum
+  logic [5:0] shift_high_q;
+  logic [5:0] shift_rest_q;
+  logic [5:0] shift_count_q;
+  logic [TRI_W-1:0][5:0] shift_delta_q;  // only the set bits of TRI are read
+  logic [TRI_W-1:0][5:0] shift_tri_q;  // integral sum
+  logic [QW-1:0][5:0] shift_span_q;  // only the set bits of MID_SPAN are read
+  logic [5:0] shift_weight_q;  // integral sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_high_q <= 4'(KP_MAX);
-      shift_rest_q <= 4'(KP_MAX);
-      shift_count_q <= 4'(KP_MAX);
-      shift_delta_q <= {TRI_W{4'(KP_MAX)}};
-      shift_tri_q <= {TRI_W{4'(KP_MAX)}};
-      shift_span_q <= {QW{4'(KP_MAX)}};
-      shift_weight_q <= 4'(KP_MAX);
+      shift_high_q  <= 6'(FRAC_W + HIGH_LOG);
+      shift_rest_q  <= 6'(FRAC_W + REST_LOG);
+      shift_count_q <= 6'(FRAC_W + QW);
+      for (int i = 0; i < TRI_W; i++) begin
+        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i);
+        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i);
+      end
+      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i);
+      shift_weight_q <= 6'(SUM_FRAC_W);
     end else begin
-      shift_high_q <= ~tag_i.kp_shift;
-      shift_rest_q <= ~tag_i.kp_shift;
-      shift_count_q <= ~tag_i.kp_shift;
-      shift_delta_q <= {TRI_W{~tag_i.kp_shift}};
-      shift_tri_q <= {TRI_W{~tag_i.kp_shift}};
-      shift_span_q <= {QW{~tag_i.kp_shift}};
-      shift_weight_q <= ~tag_i.kp_shift;
+      shift_high_q  <= 6'(FRAC_W + HIGH_LOG) - 6'(tag_i.kp_shift);
+      shift_rest_q  <= 6'(FRAC_W + REST_LOG) - 6'(tag_i.kp_shift);
+      shift_count_q <= 6'(FRAC_W + QW) - 6'(tag_i.kp_shift);
+      for (int i = 0; i < TRI_W; i++) begin
+        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i) - 6'(tag_i.kp_shift);
+        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i) - 6'(tag_i.kp_shift);
+      end
+      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i) - 6'(tag_i.kp_shift);
+      shift_weight_q <= 6'(SUM_FRAC_W) - 6'(tag_i.kp_shift);
     end
   end
 
@@ -332,30 +312,27 @@ module svl_cpr_loop
     logic [LOOP_W-1:0] aid_rest;
     logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
     logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
-    threshold_high = ~((LOOP_W'(threshold) << (FRAC_W + HIGH_LOG - KP_MAX)) << shift_high_q);
-    threshold_rest = (REST > 0) ? ~((LOOP_W'(threshold) << (FRAC_W + REST_LOG - KP_MAX)) << shift_rest_q) : '0;
+    threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
+    threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
     freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
     freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
     aid_rest = (REST > 0) ? aid_step << REST_LOG : '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
-        span_terms = span_terms + ((LOOP_W'(alt_count) << (FRAC_W + i - KP_MAX)) << shift_span_q[i]) +
-            ~((LOOP_W'(middle_count) << (FRAC_W + i - KP_MAX)) << shift_span_q[i]);
+        span_terms = span_terms + (LOOP_W'(alt_count) << shift_span_q[i]) +
+            ~(LOOP_W'(middle_count) << shift_span_q[i]);
       end
     end
     delta_terms = '0;
     for (int i = 0; i < TRI_W; i++) begin
-      if (TRI[i]) begin
-        delta_terms = delta_terms
-            + ~((LOOP_W'(delta_cur) << (FRAC_W - CORR_FRAC_W + i - KP_MAX)) << shift_delta_q[i]);
-      end
+      if (TRI[i]) delta_terms = delta_terms + ~(LOOP_W'(delta_cur) << shift_delta_q[i]);
     end
     psi_new = psi_cur
         + sum_up_q
         + threshold_high
         + threshold_rest
-        + ((LOOP_W'(below_count) << (FRAC_W + QW - KP_MAX)) << shift_count_q)
+        + (LOOP_W'(below_count) << shift_count_q)
         + span_terms
         + ~(threshold[QW-1] ? '0 : span_up_q)
         + delta_terms
@@ -370,61 +347,36 @@ module svl_cpr_loop
 
   // INTEGRAL SUM
   // The weighted sum T enters scaled by Kp term by term, so the whole update is
-  // one carry-save sum, written in the same form as the phase. The terms that
-  // follow the compares join the tree last.
-  localparam int EARLY_TERMS = 7 + 2 * TRI_W;
-  localparam int LATE_TERMS = 6;
-
-  logic [EARLY_TERMS-1:0][DSUM_W-1:0] early_terms;
-  logic [DSUM_W-1:0] early_sum;
-  logic [DSUM_W-1:0] early_carry;
-  logic [LATE_TERMS-1:0][DSUM_W-1:0] late_terms;
-  logic [DSUM_W-1:0] late_sum;
-  logic [DSUM_W-1:0] late_carry;
+  // one carry-save sum, written in the same form as the phase.
   logic signed [DSUM_W-1:0] dsum_new;
 
   always_comb begin
-    early_terms[0] = DSUM_W'(sum_q) <<< SUM_FRAC_W;
-    early_terms[1] = ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG));
-    early_terms[2] = (REST > 0) ? ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
-    early_terms[3] = ~(DSUM_W'(span_half) << SUM_FRAC_W);
-    early_terms[4] = ~wsum_up_q;
-    early_terms[5] = threshold[QW-1] ? '0 : wspan_up_q;
-    early_terms[6] = DSUM_W'(DSUM_NEGATED);
+    logic [DSUM_W-1:0] threshold_rest;
+    logic [DSUM_W-1:0] delta_terms;
+    logic [DSUM_W-1:0] threshold_terms;  // TRI times the threshold, scaled by Kp
+    threshold_rest = (REST > 0) ? ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
+    delta_terms = '0;
+    threshold_terms = '0;
     for (int i = 0; i < TRI_W; i++) begin
-      early_terms[7+2*i] = TRI[i] ? ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i)) : '0;
-      early_terms[8+2*i] = TRI[i] ? (DSUM_W'(threshold) << (SUM_FRAC_W + i - KP_MAX)) << shift_tri_q[i] : '0;
+      if (TRI[i]) begin
+        delta_terms = delta_terms + ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i));
+        threshold_terms = threshold_terms + (DSUM_W'(threshold) << shift_tri_q[i]);
+      end
     end
+    dsum_new = (DSUM_W'(sum_q) <<< SUM_FRAC_W)
+        + ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG))
+        + threshold_rest
+        + ~(DSUM_W'(span_half) << SUM_FRAC_W)
+        + (DSUM_W'(count_sum) << SUM_FRAC_W)
+        + (DSUM_W'(count_carry) << SUM_FRAC_W)
+        + delta_terms
+        + ~wsum_up_q
+        + threshold_terms
+        + ~(DSUM_W'(weight_sum) << shift_weight_q)
+        + ~(DSUM_W'(weight_carry) << shift_weight_q)
+        + (threshold[QW-1] ? '0 : wspan_up_q)
+        + DSUM_W'(DSUM_NEGATED);
   end
-
-  svl_cpr_csa #(
-      .N(EARLY_TERMS),
-      .W(DSUM_W)
-  ) u_dsum_early (
-      .operand_i(early_terms),
-      .sum_o    (early_sum),
-      .carry_o  (early_carry)
-  );
-
-  assign late_terms = {
-    early_sum,
-    early_carry,
-    DSUM_W'(count_sum) << SUM_FRAC_W,
-    DSUM_W'(count_carry) << SUM_FRAC_W,
-    ~((DSUM_W'(weight_sum) << (SUM_FRAC_W - KP_MAX)) << shift_weight_q),
-    ~((DSUM_W'(weight_carry) << (SUM_FRAC_W - KP_MAX)) << shift_weight_q)
-  };
-
-  svl_cpr_csa #(
-      .N(LATE_TERMS),
-      .W(DSUM_W)
-  ) u_dsum_late (
-      .operand_i(late_terms),
-      .sum_o    (late_sum),
-      .carry_o  (late_carry)
-  );
-
-  assign dsum_new = late_sum + late_carry;
 
   // STATE UPDATE
   // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
@@ -434,18 +386,7 @@ module svl_cpr_loop
   logic signed [FREQ_W:0] freq_diff;
 
   assign step_new  = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
-  assign diff_terms = {(FREQ_W + 1)'(step_q), (FREQ_W + 1)'($signed(freq_step)), (FREQ_W + 1)'($signed(aid_step))};
-
-  svl_cpr_csa #(
-      .N(3),
-      .W(FREQ_W + 1)
-  ) u_diff (
-      .operand_i(diff_terms),
-      .sum_o    (diff_sum),
-      .carry_o  (diff_carry)
-  );
-
-  assign freq_diff = diff_sum + diff_carry;
+  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(freq_step)) + (FREQ_W + 1)'($signed(aid_step));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
