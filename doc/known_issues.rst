@@ -63,19 +63,16 @@ Timing closure
 Slow-corner synthesis of each unit alone (figures and targets in
 ``doc/timing.rst``) meets 3.125 ns in the report slack in every unit but one.
 
-- svl_cpr misses by 65 ps at P = 32 and by 95 ps at P = 96 as a whole unit
-  (``make synth-unit UNIT=svl_cpr P=32``, ``P=96``), down from -159 ps and
-  -172 ps. At P = 32 the paths left are the product ``(m+1)*f`` of the lane
-  base (-65 ps), the integral sum through the compares and the weighted lane
-  terms (-50 ps) and the ramp frequency copies (-10 ps). At P = 96 they are
-  the lane ramp (-95 ps), the next block-start phase from the ramp
-  correction (-63 ps), the lane phase and its table values (-62 ps) and the
-  integral sum (-54 ps). Four rewrites of these paths were run, and the one
-  that closed the lane ramp and the ramp correction lost more on the integral
-  sum (-192 ps at P = 96, -289 ps at P = 32), so it was withdrawn. Synthesis
-  builds the same long adds as ripple chains in some runs and as fast adders
-  in others, which makes further small rewrites unreliable. The one-clock
-  proportional loop at P = 96 is not among the paths that miss.
+- svl_cpr misses by 215 ps at P = 32 as a whole unit (``make synth-unit
+  UNIT=svl_cpr P=32``), against -65 ps before the frequency aid. The integral
+  sum of the loop cycle (-215 ps), the lane products of the frequency (-154
+  and -126 ps) and the integral step into the ramp frequency copies (-115 ps)
+  miss. The loop alone misses by 158 ps at P = 96 (``make synth-unit
+  UNIT=svl_cpr_loop P=96``), and the whole unit was not run at P = 96 with the
+  aid. Two rewrites were tried (``doc/timing.rst``). Synthesis builds the
+  same long adds as ripple chains in some runs and as fast adders in others,
+  which makes small rewrites unreliable. The proportional loop keeps its
+  single cycle.
 - The whole design has not been synthesized as one run. Every unit plus the
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
   macros at P = 32. At P = 96 only svl_cpr, svl_pilot, svl_demap, svl_fe and

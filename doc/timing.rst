@@ -158,6 +158,82 @@ Each run gives two setup slacks.
 We treat a negative report slack as a miss. The worst path in the tables is the
 one of the report.
 
+Carrier recovery with the frequency aid
+---------------------------------------
+
+The frequency aid, the frequency limit, the lane ramp from the frequency
+copies and the per-group copies of Kp changed the worst paths of
+``svl_cpr``. The whole unit was run at P = 32 three times, one run at a time
+with four threads, and the loop alone at P = 96.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - module and build
+     - cells (registers)
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``56e76bf``
+     - ``svl_cpr``, P = 32
+     - 1,004,905 (220,346)
+     - -311 ps
+     - +16 ps
+     - ``g_pol[0].u_dpll.u_loop.step_left_q[7]`` to ``g_pol[0].u_dpll.u_loop.step_q[38]``
+     - ``make synth-unit UNIT=svl_cpr P=32``
+   * - ``5eb5e00``
+     - ``svl_cpr``, P = 32
+     - 994,469 (219,239)
+     - -215 ps
+     - +65 ps
+     - ``g_pol[0].u_dpll.u_loop.psi_q[31]`` to ``g_pol[0].u_dpll.u_loop.dsum_q[47]``
+     - ``make synth-unit UNIT=svl_cpr P=32``
+   * - ``7c4eae8``
+     - ``svl_cpr``, P = 32
+     - 1,010,254 (219,426)
+     - -327 ps
+     - +11 ps
+     - ``g_pol[0].u_dpll.u_loop.g_ramp[3].freq_copy_q[2]`` to ``g_pol[0].u_dpll.ramp_old_q[1279]``
+     - ``make synth-unit UNIT=svl_cpr P=32``
+   * - ``ed144e2``
+     - ``svl_cpr_loop``, P = 96
+     - 29,251 (5,447)
+     - -158 ps
+     - +16 ps
+     - ``step_l2_q[3]`` to ``psi_q[39]``
+     - ``make synth-unit UNIT=svl_cpr_loop P=96``
+
+``56e76bf`` saturated the frequency exactly. The clamp compared the new
+frequency after the integral step and chose among three differences for the
+ramp correction, so the step shifter, a three-operand add, the compare and a
+40-bit select lay in one cycle (-311 ps). ``5eb5e00`` replaced the clamp by
+the drop rule of the specification, which reads only the top bits of the
+stored frequency, and gave every lane group four-bit copies of Kp. Its
+worst ends at P = 32 are
+
+- the integral sum through the compares and the weighted lane terms
+  (``dsum_q``, -215 ps, against -50 ps on ``3cf90e2``),
+- the lane product ``m * f(b-1)`` from the frequency copies
+  (``ramp_old_q``, -154 ps),
+- the lane product with the newest step and aid (``ramp_q``, -126 ps),
+- and the integral step into the ramp frequency copies (``ramp_freq_q``,
+  -115 ps).
+
+``7c4eae8`` put the lane products, the frequency adds and the integral sum on
+explicit carry-save trees and cut every Kp shift register of the loop to four
+bits. Synthesis closed the lane product trees with ripple adders (about 38 ps
+a bit over 40 bits), and the unit fell to -327 ps, so the change was
+reverted in ``ed144e2``. The unit ships in the form of ``5eb5e00``
+(-215 ps at P = 32). ``LAT_CPR`` and ``LAT_CPR_ERR`` are unchanged.
+
+At P = 96 the loop alone misses by 158 ps, from the integral step select
+through the limit and the phase sum, and by 118 ps into the ramp frequency
+copies. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
+shared machine had about 5 GB of memory free at the time, and the unit at
+that build has three times the cells of the P = 32 run.
+
 Carrier recovery at P = 96
 --------------------------
 
@@ -288,11 +364,11 @@ its own netlist, so the figures hold for that run only.
      - +1 ps
      - ``side1_q[4]`` to ``u_est.diff_q[31]``
      - ``make synth-unit UNIT=svl_foe P=32``
-   * - ``svl_cpr`` (``3cf90e2``)
-     - 1,004,512 (221,098)
-     - -65 ps
-     - +94 ps
-     - ``g_pol[0].u_dpll.u_loop.freq_o[1]`` to ``g_pol[0].u_dpll.ramp_q[1239]``
+   * - ``svl_cpr`` (``5eb5e00``)
+     - 994,469 (219,239)
+     - -215 ps
+     - +65 ps
+     - ``g_pol[0].u_dpll.u_loop.psi_q[31]`` to ``g_pol[0].u_dpll.u_loop.dsum_q[47]``
      - ``make synth-unit UNIT=svl_cpr P=32``
    * - ``svl_pilot`` (``8b67b09``)
      - 101,362 (36,868)
@@ -331,10 +407,11 @@ whole small build, because ``make synth P=32`` was not run (see below).
 
 One unit misses the clock by the report slack.
 
-- ``svl_cpr``: the product ``(m+1)*f`` of the lane base (-65 ps), the
-  integral sum through the compares and the weighted lane terms (-50 ps) and
-  the integral step into the ramp frequency copies (-10 ps). The rotation,
-  which missed by 159 ps, now has 500 ps to spare.
+- ``svl_cpr``: the integral sum through the compares and the weighted lane
+  terms (-215 ps), the lane products of the frequency (-154 ps and -126 ps)
+  and the integral step into the ramp frequency copies (-115 ps), see
+  Carrier recovery with the frequency aid. The rotation is not among the
+  worst ends.
 
 ``svl_foe`` now meets the clock with 14 ps to spare, on the update of the
 difference between the window angle and the smoothed estimate. The estimate
@@ -462,9 +539,10 @@ The following were not run, so no figure here stands for them.
   minutes and about 7 to 9.5 GB, and the machine's 24 GB are shared, so the
   whole design fits neither the memory nor the time at hand. The units and
   the glue above stand for it.
-- Units at P = 96, except ``svl_cpr``, ``svl_pilot``, ``svl_demap``,
-  ``svl_fe`` and ``svl_interp``. ``svl_cpr_loop`` alone was not run on
-  ``3cf90e2``.
+- Units at P = 96, except ``svl_pilot``, ``svl_demap``, ``svl_fe`` and
+  ``svl_interp``. ``svl_cpr`` with the frequency aid was run only as
+  ``svl_cpr_loop``, and its P = 96 rows above belong to ``3cf90e2`` and
+  ``c514b1f``.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
