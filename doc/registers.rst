@@ -521,7 +521,7 @@ estimator on, V&V off and the DPLL on.
    * - CPR_AID
      - AID_EN 1, AID_SHIFT 3, AID_COUNT 16, AID_THRESH 1049
    * - CPR_NOLOCK
-     - 4096
+     - 1536
    * - TL_ACQ
      - TIMEOUT 0
 

@@ -57,7 +57,7 @@ module svl_regs
   localparam logic [3:0] AID_SHIFT_RESET = 4'd3;
   localparam logic [7:0] AID_COUNT_RESET = 8'd16;
   localparam logic [15:0] AID_THRESH_RESET = 16'd1049;
-  localparam logic [15:0] NOLOCK_RESET = 16'd4096;
+  localparam logic [15:0] NOLOCK_RESET = 16'd1536;
   localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = 16'd0;
 
   // ADDRESS MAP
