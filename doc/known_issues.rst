@@ -95,6 +95,10 @@ Design limits
   pull-in (``make dpll-float``, reset aid settings). The middle-ring lanes
   make the lane differences ambiguous at that residual. QPSK and the small
   build were not seen to do this.
+- At 9.5 to 10.5 dB QPSK the CPR aid gate can switch on again after lock
+  and slip the loop while it is on (``make dpll-float``, and in the bit-true
+  model ``make cpr-capture`` needs 10.56 dB at Kp = 2^-5 with the aid
+  against 9.89 dB without it). At 11.4 dB no change was seen.
 - The CPR frequency limit stops the frequency at the first value at or
   beyond +/-1/(8T), which can exceed the limit by one integral step plus one
   aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).

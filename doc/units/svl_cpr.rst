@@ -725,6 +725,14 @@ with ``ki_shift`` 8 and three with ``ki_shift`` 10 switched on and off again
 during the pull-in (up to 6 changes), and the worst final error was 0.0029
 and 0.0030 cycles per symbol, a quarter turn per block.
 
+Below that SNR the gate can open again after lock. At offset 0 over 3750
+blocks (seeds 1 and 2 at 9.5, 10.0 and 10.5 dB) it changed state after its
+first switch-off in two of six runs at P = 32 and Kp = 2^-4 (once at
+10.5 dB), in two of six at Kp = 2^-5 with either Ki (none at 10.5 dB) and in
+one of six at P = 96 (at 9.5 dB). A gate threshold of 2098 removed these at
+P = 32 but let the 16QAM pull-in at 19.4 dB change state and settle off the
+offset, so the reset threshold stays at 1049.
+
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
 P = 32 rows at Kp = 2^-4 show the block recursion pole at -1.

@@ -243,7 +243,10 @@ def acquisition(p, kp, ki, aid, offset, snr_db, blocks, seed, source=qpsk):
     return freqs[-1] / (2 * np.pi) - offset, locked, changes
 
 
-RESET_AID = Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5)
+RESET_AID = {
+    32: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5),
+    96: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5),
+}
 SETTINGS = [
     ("P=32 Kp=2^-4 Ki=2^-7", 32, 2**-4, 2**-7),
     ("P=32 Kp=2^-5 Ki=2^-7", 32, 2**-5, 2**-7),
@@ -295,7 +298,7 @@ if __name__ == "__main__":
             latest = 0
             for offset in (0.1, -0.1, 0.05, -0.02, 0.005):
                 for seed in (1, 2):
-                    err, locked, _ = acquisition(p, kp, ki, RESET_AID, offset, snr, 3000, seed)
+                    err, locked, _ = acquisition(p, kp, ki, RESET_AID[p], offset, snr, 3000, seed)
                     worst = max(worst, abs(err))
                     latest = max(latest, locked if locked is not None else 10**6)
             print(f"{name:24s} {snr:4.1f} dB: error {worst:.5f}  gate off by block {latest}")
@@ -308,7 +311,16 @@ if __name__ == "__main__":
             worst = 0.0
             for offset in (0.0, 0.002, 0.01, -0.02, -0.05):
                 for seed in (1, 2):
-                    err, locked, count = acquisition(p, kp, ki, RESET_AID, offset, snr, 3000, seed, source)
+                    err, locked, count = acquisition(p, kp, ki, RESET_AID[p], offset, snr, 3000, seed, source)
                     changes.append("never locked" if count is None else f"{count}")
                     worst = max(worst, abs(err))
             print(f"{name:24s} {label}: " + " ".join(changes) + f"  error {worst:.5f}")
+
+    print("gate changes after the first lock below that SNR, QPSK, offset 0, 3750 blocks, seeds 1 and 2")
+    for name, p, kp, ki in SETTINGS:
+        changes = []
+        for snr in (9.5, 10.0, 10.5):
+            for seed in (1, 2):
+                err, locked, count = acquisition(p, kp, ki, RESET_AID[p], 0.0, snr, 3750, seed)
+                changes.append("never locked" if count is None else f"{count}")
+        print(f"{name:24s} 9.5, 10.0, 10.5 dB: " + " ".join(changes))
