@@ -729,9 +729,10 @@ Below that SNR the gate can open again after lock. At offset 0 over 3750
 blocks (seeds 1 and 2 at 9.5, 10.0 and 10.5 dB) it changed state after its
 first switch-off in two of six runs at P = 32 and Kp = 2^-4 (once at
 10.5 dB), in two of six at Kp = 2^-5 with either Ki (none at 10.5 dB) and in
-one of six at P = 96 (at 9.5 dB). A gate threshold of 2098 removed these at
-P = 32 but let the 16QAM pull-in at 19.4 dB change state and settle off the
-offset, so the reset threshold stays at 1049.
+one of six at P = 96 (at 9.5 dB). The same run with a gate threshold of 2098
+in the small build had none of these, but its 16QAM pull-in at 19.4 dB
+changed state up to four times and settled up to 0.0093 cycles per symbol
+off the offset, so the reset threshold stays at 1049.
 
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
