@@ -110,7 +110,6 @@ module svl_cpr
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_clear
     logic [WAIT_W-1:0] left;
-
     logic due;
 
     always_comb begin
@@ -123,7 +122,7 @@ module svl_cpr
       if (!rst_ni) begin
         clear_wait_q[pol] <= 1'b0;
         clear_left_q[pol] <= '0;
-        loop_age_q[pol] <= '0;
+        loop_age_q[pol]   <= '0;
       end else begin
         if (restart_i || clear[pol]) begin
           clear_wait_q[pol] <= 1'b0;

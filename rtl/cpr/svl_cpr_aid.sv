@@ -7,13 +7,13 @@ module svl_cpr_aid
     localparam int LOG_P = $clog2(P),
     localparam int PRE_W = QW + LOG_P + 1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  cpr_tag_t [   TAGS-1:0]            tag_i,     // DPLL tags of this polarization
-    input  logic     [      P-1:0][PRE_W-1:0] eps_i,     // lane errors, register ST_EPS
-    output logic     [ LOOP_W-1:0]            aid_o,     // a(c-AID_LAG) for the block at ST_RAMP
-    output logic                              lock_o,
-    output logic                              nolock_o   // one cycle, a DPLL clear is due
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  cpr_tag_t [  TAGS-1:0]            tag_i,    // DPLL tags of this polarization
+    input  logic     [     P-1:0][PRE_W-1:0] eps_i,    // lane errors, register ST_EPS
+    output logic     [LOOP_W-1:0]            aid_o,    // a(c-AID_LAG) for the block at ST_RAMP
+    output logic                             lock_o,
+    output logic                             nolock_o  // one cycle, a DPLL clear is due
 );
 
   `include "svl_assert.svh"

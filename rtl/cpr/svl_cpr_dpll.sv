@@ -241,9 +241,9 @@ module svl_cpr_dpll
       logic [LOOP_W-1:0] bias;  // V&V phase plus the table rounding
       bias = {vv_first_q[m] + PHASE_W'(TABLE_BIAS), FRAC_W'(0)};
       if (base_en_q[m/COPY_LANES]) begin
-        base_q[m] <= psi_first_q + ramp_q[m]
-            - ((LOOP_W'($signed(tri_first_q[m])) << (FRAC_W - CORR_FRAC_W - 15)) << base_up_q[m/COPY_LANES])
-            + bias;
+        base_q[m] <= psi_first_q + ramp_q[m] -
+            ((LOOP_W'($signed(tri_first_q[m])) << (FRAC_W - CORR_FRAC_W - 15)) <<
+             base_up_q[m/COPY_LANES]) + bias;
       end else begin
         base_q[m] <= bias;
       end

@@ -383,10 +383,14 @@ module svl_cpr_loop
   // correction f(b) - f(b-2) takes one add after the integral step.
   logic signed [FREQ_W-1:0] step_q;
   logic signed [FREQ_W-1:0] step_new;
-  logic signed [FREQ_W:0] freq_diff;
+  logic signed [  FREQ_W:0] freq_diff;
 
-  assign step_new  = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
-  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(freq_step)) + (FREQ_W + 1)'($signed(aid_step));
+  assign step_new = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
+  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(
+      freq_step
+  )) + (FREQ_W + 1)'($signed(
+      aid_step
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,10 +481,10 @@ module svl_cpr_loop
   // The lane base takes (m+1) * f(b-1) from the frequency copies, formed in
   // the loop cycle, and adds the newest step and aid as shifted operands.
   for (genvar c = 0; c < RAMP_COPIES; c++) begin : g_ramp
-    (* keep *) logic [LOOP_W-1:0] ramp_freq_q;
-    (* keep *) logic [LOOP_W-1:0] freq_copy_q;
-    (* keep *) logic [LOOP_W-1:0] step_copy_q;
-    (* keep *) logic [LOOP_W-1:0] aid_copy_q;
+    (* keep *)logic [LOOP_W-1:0] ramp_freq_q;
+    (* keep *)logic [LOOP_W-1:0] freq_copy_q;
+    (* keep *)logic [LOOP_W-1:0] step_copy_q;
+    (* keep *)logic [LOOP_W-1:0] aid_copy_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

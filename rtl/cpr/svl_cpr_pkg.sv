@@ -71,24 +71,24 @@ package svl_cpr_pkg;
 
   // BLOCK TAG
   typedef struct packed {
-    sym_side_t  side;        // sideband as it entered
-    mod_e       modulation;
-    logic [1:0] phase;       // error phase c, block number mod 4
-    logic       first;       // first block after reset or restart
-    logic [3:0] age;         // block number, saturated at 15
-    logic       vv_en;
-    logic [4:0] vv_n;        // already limited to VV_HALF_MAX
-    logic       dpll_en;
-    logic [3:0] kp_shift;
-    logic [4:0] ki_shift;
-    logic       l2;
-    logic        aid_en;
-    logic [3:0]  aid_shift;
-    logic [7:0]  aid_count;
-    logic [15:0] aid_thresh;
-    logic [15:0] nolock_blocks;
-    logic [1:0]       clear;     // first block of a DPLL clear, per polarization
-    logic [1:0][3:0]  loop_age;  // DPLL block number, saturated at 15
+    sym_side_t       side;           // sideband as it entered
+    mod_e            modulation;
+    logic [1:0]      phase;          // error phase c, block number mod 4
+    logic            first;          // first block after reset or restart
+    logic [3:0]      age;            // block number, saturated at 15
+    logic            vv_en;
+    logic [4:0]      vv_n;           // already limited to VV_HALF_MAX
+    logic            dpll_en;
+    logic [3:0]      kp_shift;
+    logic [4:0]      ki_shift;
+    logic            l2;
+    logic            aid_en;
+    logic [3:0]      aid_shift;
+    logic [7:0]      aid_count;
+    logic [15:0]     aid_thresh;
+    logic [15:0]     nolock_blocks;
+    logic [1:0]      clear;          // first block of a DPLL clear, per polarization
+    logic [1:0][3:0] loop_age;       // DPLL block number, saturated at 15
   } cpr_tag_t;
 
   // round(4096 * sin(2*pi*i/1024)), i = 0..256
