@@ -101,6 +101,9 @@ module svl_cpr_aid
     logic low;
     logic high;
     logic [AID_RUN_W:0] run_next;
+    logic [AID_IDLE_W-1:0] idle_next;
+    logic held;
+    logic due;
 
     average = tag.first ? '0 : average_q;
     gate_on = tag.first ? 1'b1 : gate_on_q;
@@ -123,11 +126,13 @@ module svl_cpr_aid
       run_new = AID_RUN_W'(run_next);
     end
 
-    if (hold_q && !tag.first) idle_new = '0;
-    else if (!gate_on_new) idle_new = '0;
-    else if (idle == '1) idle_new = idle;
-    else idle_new = idle + 1'b1;
-    fire = !(hold_q && !tag.first) && tag.nolock_blocks != 0 && idle_new == tag.nolock_blocks;
+    // The count and its compare are formed beside the gate, which then only
+    // selects them.
+    idle_next = (idle == '1) ? idle : idle + 1'b1;
+    held = hold_q && !tag.first;
+    due = !held && tag.nolock_blocks != 0 && idle_next == tag.nolock_blocks;
+    idle_new = (held || !gate_on_new) ? '0 : idle_next;
+    fire = due && gate_on_new;
 
     if (tag.aid_en && gate_on) begin
       increment = LOOP_W'($signed(sum_q)) << (FRAC_W - LOG_P - int'(tag.aid_shift));
