@@ -204,6 +204,13 @@ with four threads, and the loop alone at P = 96.
      - +16 ps
      - ``step_l2_q[3]`` to ``psi_q[39]``
      - ``make synth-unit UNIT=svl_cpr_loop P=96``
+   * - ``da98f72``
+     - ``svl_cpr_aid``, P = 96
+     - 7,432 (1,622)
+     - -97 ps
+     - +29 ps
+     - ``tag_i[2914]`` to ``hold_q``
+     - ``make synth-unit UNIT=svl_cpr_aid P=96``
 
 ``56e76bf`` saturated the frequency exactly. The clamp compared the new
 frequency after the integral step and chose among three differences for the
@@ -230,7 +237,11 @@ reverted in ``ed144e2``. The unit ships in the form of ``5eb5e00``
 
 At P = 96 the loop alone misses by 158 ps, from the integral step select
 through the limit and the phase sum, and by 118 ps into the ramp frequency
-copies. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
+copies. The aid alone misses by 97 ps from a configuration field of its
+tag input through the gate to the no-lock hold. Run alone, that input carries
+the input delay of a port (625 ps), while in the unit the tag leaves a
+pipeline register. Its paths from registers meet the clock, and in the whole
+unit at P = 32 no aid path is among the 20 worst ends. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
 shared machine had about 5 GB of memory free at the time, and the unit at
 that build has three times the cells of the P = 32 run.
 
