@@ -240,8 +240,9 @@ through the limit and the phase sum, and by 118 ps into the ramp frequency
 copies. The aid alone misses by 97 ps from a configuration field of its
 tag input through the gate to the no-lock hold. Run alone, that input carries
 the input delay of a port (625 ps), while in the unit the tag leaves a
-pipeline register. Its paths from registers meet the clock, and in the whole
-unit at P = 32 no aid path is among the 20 worst ends. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
+pipeline register. All 20 worst ends of that run start at the same input,
+and in the whole unit at P = 32 no path of ``svl_cpr_aid`` is among the 20
+worst ends. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
 shared machine had about 5 GB of memory free at the time, and the unit at
 that build has three times the cells of the P = 32 run.
 
