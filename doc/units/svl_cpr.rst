@@ -358,7 +358,8 @@ A change of l between epochs uses one ``D`` twice or skips one. A block with
 ``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
 Its lane errors are still formed by steps 2 and 3 from ``psi(b)`` and
 ``f(b-3)``, and the frequency aid processes it like any other block.
-``D`` is held in 48 bits, two's complement, and cannot overflow. ``f`` stays within 41 bits.
+``D`` is held in 48 bits, two's complement, and cannot overflow. ``f`` stays
+within 41 bits.
 
 ``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
 against it, and lane m lies m symbols later. Step 8 therefore adds
