@@ -26,12 +26,14 @@ module svl_cpr_loop
     input logic [WSUM_W-1:0] wsum_i,  // sum of (P-1-k) (c_k - o_k)
     input logic [SPAN_W-1:0] span_i,  // MID_SPAN times the middle lanes
     input logic [WSPAN_W-1:0] wspan_i,  // the same, weighted
-    input logic [WRAP_W-1:0] wrap_i,  // quarter-turn count, WRAP_LAG blocks old
+    input logic [LOOP_W-1:0] aid_i,  // aid increment, AID_LAG blocks old
     input logic ramp_zero_i,  // ramp of the next cycle is zero
     input logic ramp_newest_i,  // ramp of the next cycle reads freq_q
     output logic [P-1:0][PRE_W-1:0] eps_o,  // lane errors
     output logic [LOOP_W-1:0] psi_o,  // block-start phase of the block
-    output logic [LOOP_W-1:0] freq_o,  // frequency of the block
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] freq_copy_o,  // f(b-1) in the loop cycle of b
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] step_o,  // integral step of the block
+    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] aid_o,  // aid increment of the block
     output logic [CORR_W-1:0] delta_o,  // ramp correction of the block
     output logic [PHASE_W-1:0] freq_q_o,  // integer part of the latest frequency
     output logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
@@ -66,14 +68,14 @@ module svl_cpr_loop
   logic [P-1:0] middle_q;
   logic signed [SUM_W-1:0] sum_q;
   logic [SPAN_W-1:0] span_q;
-  logic signed [WRAP_W-1:0] wrap_q;
+  logic [LOOP_W-1:0] aid_q;
 
   always_ff @(posedge clk_i) begin
     low_q <= low_i;
     middle_q <= middle_i;
     sum_q <= sum_i;
     span_q <= span_i;
-    wrap_q <= wrap_i;
+    aid_q <= aid_i;
   end
 
   // The integral shift is split into its two directions ahead of the loop,
@@ -125,8 +127,9 @@ module svl_cpr_loop
 
   // STATE
   logic [LOOP_W-1:0] psi_q;  // block-start phase of the next block
-  logic [LOOP_W-1:0] freq_q;
-  logic [LOOP_W-1:0] freq_hist_q;
+  localparam int FREQ_W = LOOP_W + 2;  // stored frequency, beyond the limit by one step at most
+  logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_W-1:0] freq_hist_q;
   logic signed [DSUM_W-1:0] dsum_q;  // integral sum of the latest block
   logic signed [DSUM_W-1:0] dsum_hist_q;
   logic signed [CORR_W-1:0] delta_q;  // ramp correction for the next block
@@ -135,15 +138,13 @@ module svl_cpr_loop
   // loop, so no restart select sits in the loop cycle.
   logic [LOOP_W-1:0] psi_cur;
   logic [LOOP_W-1:0] freq_prev;
-  logic [LOOP_W-1:0] freq_prev2;
   logic signed [DSUM_W-1:0] dsum_prev;
   logic signed [DSUM_W-1:0] dsum_prev2;
   logic signed [CORR_W-1:0] delta_cur;
   logic [QW-1:0] threshold;
 
   assign psi_cur = psi_q;
-  assign freq_prev = freq_q;
-  assign freq_prev2 = freq_hist_q;
+  assign freq_prev = LOOP_W'(freq_q);
   assign dsum_prev = dsum_q;
   assign dsum_prev2 = dsum_hist_q;
   assign delta_cur = delta_q;
@@ -229,18 +230,29 @@ module svl_cpr_loop
   );
 
   // INTEGRAL STEP
-  logic [LOOP_W-1:0] freq_step;
-  logic [LOOP_W-1:0] freq_new;
+  // The limit drops a step or aid increment that would move a frequency
+  // already outside [-2^37, 2^37) further out. The test reads only the top
+  // bits of the stored frequency, so it stays off the adders.
+  logic [LOOP_W-1:0] freq_step;  // gated, as the block uses it
+  logic [LOOP_W-1:0] aid_step;
+  logic signed [FREQ_W-1:0] freq_new;
+  logic above;
+  logic below;
 
   always_comb begin
+    logic [LOOP_W-1:0] shifted_step;
     for (int c = 0; c < STEP_SLICES; c++) begin
       logic signed [DSUM_W-1:0] newest;
       logic [LOOP_W-1:0] shifted;
       newest = step_l2_q[c] ? dsum_prev2 : dsum_prev;
       shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
-      freq_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
+      shifted_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
     end
-    freq_new = freq_prev + freq_step;
+    above = !freq_q[FREQ_W-1] && |freq_q[FREQ_W-2:FREQ_LIMIT_LOG];
+    below = freq_q[FREQ_W-1] && !(&freq_q[FREQ_W-2:FREQ_LIMIT_LOG]);
+    freq_step = (above && !shifted_step[LOOP_W-1]) || (below && shifted_step[LOOP_W-1]) ? '0 : shifted_step;
+    aid_step = (above && !aid_q[LOOP_W-1]) || (below && aid_q[LOOP_W-1]) ? '0 : aid_q;
+    freq_new = freq_q + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
   end
 
   // NEXT BLOCK-START PHASE
@@ -256,7 +268,7 @@ module svl_cpr_loop
   localparam int TRI_W = $clog2(TRI + 1);
   localparam int TRI_BITS = $countones(TRI);
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
-  localparam int DSUM_NEGATED = 6 + TRI_BITS + ((REST > 0) ? 1 : 0);
+  localparam int DSUM_NEGATED = 5 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
   logic [5:0] shift_high_q;
   logic [5:0] shift_rest_q;
@@ -297,12 +309,14 @@ module svl_cpr_loop
     logic [LOOP_W-1:0] threshold_rest;
     logic [LOOP_W-1:0] freq_prev_rest;
     logic [LOOP_W-1:0] freq_step_rest;
+    logic [LOOP_W-1:0] aid_rest;
     logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
     logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
     threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
     threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
     freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
     freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
+    aid_rest = (REST > 0) ? aid_step << REST_LOG : '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
@@ -326,6 +340,8 @@ module svl_cpr_loop
         + freq_prev_rest
         + (freq_step << HIGH_LOG)
         + freq_step_rest
+        + (aid_step << HIGH_LOG)
+        + aid_rest
         + LOOP_W'(NEGATED);
   end
 
@@ -359,16 +375,22 @@ module svl_cpr_loop
         + ~(DSUM_W'(weight_sum) << shift_weight_q)
         + ~(DSUM_W'(weight_carry) << shift_weight_q)
         + (threshold[QW-1] ? '0 : wspan_up_q)
-        + ~(DSUM_W'(wrap_q) <<< (QW + SUM_FRAC_W))
         + DSUM_W'(DSUM_NEGATED);
   end
 
   // STATE UPDATE
   // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
   // correction f(b) - f(b-2) takes one add after the integral step.
-  logic [LOOP_W-1:0] step_q;
-  logic [LOOP_W-1:0] freq_diff;
-  assign freq_diff = step_q + freq_step;
+  logic signed [FREQ_W-1:0] step_q;
+  logic signed [FREQ_W-1:0] step_new;
+  logic signed [  FREQ_W:0] freq_diff;
+
+  assign step_new = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
+  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(
+      freq_step
+  )) + (FREQ_W + 1)'($signed(
+      aid_step
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,18 +408,18 @@ module svl_cpr_loop
       dsum_hist_q <= '0;
       delta_q <= '0;
     end else if (tag.side.valid) begin
-      freq_hist_q <= freq_prev;
+      freq_hist_q <= freq_q;
       dsum_hist_q <= dsum_prev;
       if (tag.dpll_en) begin
         freq_q  <= freq_new;
-        step_q  <= freq_step;
+        step_q  <= step_new;
         dsum_q  <= dsum_new;
-        delta_q <= CORR_W'($signed(freq_diff) >>> (FRAC_W - CORR_FRAC_W));
+        delta_q <= CORR_W'(freq_diff >>> (FRAC_W - CORR_FRAC_W));
       end else begin
         freq_q  <= '0;
-        step_q  <= -freq_prev;
+        step_q  <= -freq_q;
         dsum_q  <= '0;
-        delta_q <= CORR_W'($signed(-freq_prev2) >>> (FRAC_W - CORR_FRAC_W));
+        delta_q <= CORR_W'((-(FREQ_W + 1)'(freq_hist_q)) >>> (FRAC_W - CORR_FRAC_W));
       end
     end
   end
@@ -420,7 +442,19 @@ module svl_cpr_loop
     end
   end
 
-  assign freq_q_o = freq_q[FRAC_W+:PHASE_W];
+  // The status keeps its own copy, because a restart clears freq_q in the
+  // same cycle as the last block before it may update it.
+  logic [PHASE_W-1:0] stat_freq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_freq_q <= '0;
+    end else if (tag.side.valid) begin
+      stat_freq_q <= tag.dpll_en ? PHASE_W'(freq_new >>> FRAC_W) : '0;
+    end
+  end
+
+  assign freq_q_o = stat_freq_q;
 
   // RAMP FREQUENCY
   // The ramp reads freq_q or freq_hist_q as they will be in the next cycle, so
@@ -430,13 +464,13 @@ module svl_cpr_loop
   logic [LOOP_W-1:0] ramp_freq_d;
 
   always_comb begin
-    freq_next = freq_q;
-    freq_hist_next = freq_hist_q;
+    freq_next = LOOP_W'(freq_q);
+    freq_hist_next = LOOP_W'(freq_hist_q);
     if (tag_i.side.valid && tag_i.first) begin
       freq_next = '0;
       freq_hist_next = '0;
     end else if (tag.side.valid) begin
-      freq_next = tag.dpll_en ? freq_new : '0;
+      freq_next = tag.dpll_en ? LOOP_W'(freq_new) : '0;
       freq_hist_next = freq_prev;
     end
   end
@@ -444,18 +478,33 @@ module svl_cpr_loop
   assign ramp_freq_d = ramp_zero_i ? '0 : ramp_newest_i ? freq_next : freq_hist_next;
 
   // One copy per group of lanes keeps the fan-out of the ramp products low.
+  // The lane base takes (m+1) * f(b-1) from the frequency copies, formed in
+  // the loop cycle, and adds the newest step and aid as shifted operands.
   for (genvar c = 0; c < RAMP_COPIES; c++) begin : g_ramp
-    (* keep *) logic [LOOP_W-1:0] ramp_freq_q;
+    (* keep *)logic [LOOP_W-1:0] ramp_freq_q;
+    (* keep *)logic [LOOP_W-1:0] freq_copy_q;
+    (* keep *)logic [LOOP_W-1:0] step_copy_q;
+    (* keep *)logic [LOOP_W-1:0] aid_copy_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ramp_freq_q <= '0;
+        freq_copy_q <= '0;
       end else begin
         ramp_freq_q <= ramp_freq_d;
+        freq_copy_q <= freq_next;
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      step_copy_q <= freq_step;
+      aid_copy_q  <= aid_step;
+    end
+
     assign ramp_freq_o[c] = ramp_freq_q;
+    assign freq_copy_o[c] = freq_copy_q;
+    assign step_o[c] = step_copy_q;
+    assign aid_o[c] = aid_copy_q;
   end
 
   // LANE ERRORS
@@ -468,7 +517,6 @@ module svl_cpr_loop
       else eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET + MID_SPAN);
     end
     psi_o   <= psi_cur;
-    freq_o  <= freq_new;
     delta_o <= delta_cur;
   end
 
