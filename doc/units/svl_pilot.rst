@@ -478,6 +478,33 @@ entered in cycle t.
    * - ``offset``
      - ``off``, the last offset taken from stage one, 0 after restart
 
+Loss of lock seen by software
+-----------------------------
+
+During start-up the search can lock while the equalizer is still blind and
+lose that lock again when the equalizer changes phase or re-seeds Y. Such a
+loss is not a link event, so the pilot-loss interrupt (``IRQ_STATUS.PILOT_LOSS``)
+and the pilot-lock loss count of ``SNAP_EVENTS`` take only losses after the
+link has come up. The search itself is not held back and ``lock`` keeps its
+meaning, so the lock bits in ``tuser`` still show every lock.
+
+The monitor keeps one armed flag per polarization:
+
+- A start clears both flags. A start is reset, a relock, any cycle with
+  ``STATUS.LOS`` set, and a timing acquisition time-out restart
+  (``stat_tl_t.acq_restart``).
+- A cleared flag is set in a cycle where ``lock`` of its polarization is high
+  and the equalizer status has shown DD-LMS (phase 2) for the previous 255
+  cycles or more. The 255 cycles exceed the latency from the equalizer to the
+  pilot unit in both builds, so the blocks behind the lock were equalized in
+  DD-LMS.
+- A falling edge of ``lock`` counts as a loss only while the flag of its
+  polarization is set.
+
+A start therefore never raises PILOT_LOSS, including the lock drop that the
+restart itself causes about four cycles later. With ``EQ_CTRL.DD_EN`` 0 the
+equalizer never reaches DD-LMS, and pilot losses are then not reported.
+
 Testbenches
 -----------
 

@@ -66,6 +66,32 @@ module svl_mon
       .snr_o   (snr)
   );
 
+  // PILOT-LOSS ARMING
+  // A start disarms the pilot-loss source of both polarizations. A polarization arms again once its
+  // lock is high after the equalizer has stayed in DD-LMS for DD_SETTLE cycles, which is longer than
+  // the equalizer-to-pilot latency, so a lock found and lost in the blind phases raises nothing.
+  localparam int DD_SETTLE = 255;
+
+  logic       start;
+  logic [7:0] dd_cycles_q;
+  logic [1:0] pilot_armed_q;
+
+  assign start = restart_i || fe_i.los || tl_i.acq_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dd_cycles_q   <= '0;
+      pilot_armed_q <= '0;
+    end else if (start) begin
+      dd_cycles_q   <= '0;
+      pilot_armed_q <= '0;
+    end else begin
+      if (eq_i.phase != 3'(svl_eq_pkg::PH_DD)) dd_cycles_q <= '0;
+      else if (dd_cycles_q != 8'(DD_SETTLE)) dd_cycles_q <= dd_cycles_q + 8'd1;
+      if (dd_cycles_q == 8'(DD_SETTLE)) pilot_armed_q <= pilot_armed_q | pilot_i.lock;
+    end
+  end
+
   // INTERRUPT EVENTS
   logic [1:0] pilot_lock_q;
   logic       tl_lock_q;
@@ -90,7 +116,7 @@ module svl_mon
     end
   end
 
-  assign pilot_loss = |(pilot_lock_q & ~pilot_i.lock);
+  assign pilot_loss = |(pilot_armed_q & pilot_lock_q & ~pilot_i.lock);
   assign tl_loss = tl_lock_q && !tl_i.lock;
   assign cpr_loss = |(cpr_lock_q & ~cpr_i.lock);
   assign los_rise = fe_i.los && !los_q;
