@@ -149,6 +149,46 @@ output FIFO, so the latency is the same before and after. Data keeps flowing
 and is wrong until the loops have locked again. Loss of signal holds the same
 restart for as long as it lasts, as described below.
 
+Bring-up
+--------
+
+Every field comes out of reset at a value that suits QPSK, with the CD unit
+in bypass. Software brings the link up with these writes, in this order:
+
+#. The CD coefficient set into the coefficient window (the inactive bank),
+   then ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can
+   be left out.
+#. ``PILOT_CTRL.SPACING`` when the link's pilot spacing is not 64.
+#. For 16QAM only, three registers:
+
+   - ``MODE`` 1,
+   - ``EQ_CONV`` 0x00001000 (``CONV_COUNT`` 0 with ``CONV_THRESH`` at its
+     reset value 4096),
+   - ``FOE_CTRL`` 0x00050601 (``EN`` 1, ``WIN_LOG2`` 6, ``AVG_SHIFT`` 5).
+
+#. ``CTRL`` 0x3 (``COMMIT`` with ``SWAP``), or 0x1 when no coefficient set was
+   loaded.
+#. ``CTRL`` 0x4 (``RELOCK``) in a later transfer, so that timing acquisition
+   starts on the compensated signal.
+
+Every other field keeps its reset value. In particular the blind phases keep
+their reset lengths (``EQ_CMA_LEN`` 256 X-only and 256 joint updates,
+``EQ_RDE_LEN`` 256). The link is up when a snapshot shows ``SNAP_TL.LOCK``,
+both locks of ``SNAP_PILOT`` and DD-LMS (state 2) in ``SNAP_EQ``. For 16QAM
+the equalizer reaches DD-LMS about 3,400 cycles after the relock at P = 32,
+and pilot lock is usually found earlier, in joint CMA or RDE.
+
+We keep the 16QAM values for these reasons:
+
+- The X-only phase runs its fixed length, because at the SNR of the BER
+  setting the dispersion of a separated 16QAM output does not lie reliably
+  below that of the saddle.
+- The fourth-power offset estimate is noisier on 16QAM than on QPSK, so it
+  takes the longer window and the slower average.
+- Shorter blind phases (128 X-only and joint CMA updates and 64 RDE updates)
+  leave seed 5 of the BER scenario with an unusable equalizer (decision SNR
+  11.8 dB at 30 dB).
+
 Loss of signal
 --------------
 
@@ -245,6 +285,78 @@ other. The cycle of a register access is its access phase.
        the restart taps
    * - LOS rising and a clearing write to ``IRQ_STATUS.LOS`` in one cycle
      - the bit stays set
+
+Monitor accuracy
+----------------
+
+The readings of ``SNAP_SNR``, ``SNAP_FOE`` and ``SNAP_TL_FREQ`` estimate the
+decision-point SNR, the carrier offset and the far-end symbol rate. The bounds
+below hold on an established link: timing and both pilot searches locked, the
+equalizer in DD-LMS, and 1,000 cycles or more since the last of these was
+reached. They assume the reset values of ``DEMAP_CTRL``, ``TL_CTRL`` and
+``FOE_CTRL`` for QPSK, the bring-up values for 16QAM, and the impairments of
+the BER scenario (``doc/test_plan.rst``): 4.0 T^2 of dispersion, a quarter
+symbol of DGD with random rotation and PSP, and a linewidth of 2e-5/T (QPSK)
+or 5e-6/T (16QAM).
+
+.. list-table::
+   :header-rows: 1
+
+   * - reading
+     - estimates
+     - range
+     - bound
+   * - ``SNAP_SNR / 4`` (each polarization)
+     - R, the decision-point SNR in dB
+     - R from 8 to 20 dB (QPSK), 15 to 24 dB (16QAM)
+     - ``10 log10(R) - 0.75`` to ``10 log10(1 + R) + 0.75`` dB
+   * - ``SNAP_SNR / 4`` (each polarization)
+     - the channel SNR ``Es/N0``
+     - 10 to 16 dB (QPSK), 18 to 24 dB (16QAM)
+     - ``Es/N0 - 2.5`` to ``Es/N0 + 0.75`` dB (QPSK), ``Es/N0 - 5.0`` to
+       ``Es/N0 + 0.75`` dB (16QAM)
+   * - ``signed(SNAP_FOE[15:0]) / 2^16``
+     - the carrier offset in cycles per symbol
+     - offsets up to 1/(8T) - 0.002/T, at 10 dB or more (QPSK) and 18 dB or
+       more (16QAM)
+     - 0.003/T (QPSK), 0.002/T (16QAM)
+   * - ``SNAP_TL_FREQ * 10^6 / 2^32``
+     - how far the far-end symbol rate lies below P symbols per clock, in ppm
+     - 0 to 500 ppm, at 10 dB or more
+     - 10 ppm
+
+R is the ratio of the transmitted symbol power to the power of the remaining
+error at the pilot unit's output, with one complex gain per polarization
+fitted over the interval (the least-squares gain against the transmitted
+symbols). The bounds on R follow from the definitions:
+
+- The monitor arithmetic (``doc/registers.rst``) is within 0.27 dB of
+  ``10 log10(S/N)``. The five-bit mantissa of each logarithm costs up to
+  0.14 dB and the final rounding to 0.25 dB steps 0.125 dB.
+- The noise estimate takes the error against the decision at nominal
+  amplitude. DD-LMS settles between the unbiased gain and the MMSE gain, so
+  ``S/N`` lies between R and ``1 + R``. The gap is 0.4 dB at 10 dB and less
+  than 0.1 dB above 16 dB.
+- Decision errors lower the noise estimate by less than 0.1 dB for QPSK above
+  8 dB and 0.15 dB for 16QAM above 15 dB, computed for Gaussian noise.
+- With ``NOISE_SHIFT`` 6 the estimates average about 64 blocks, and readings
+  taken every 50 cycles spread by about +/-0.3 dB at P = 32.
+
+The bounds against ``Es/N0`` add the chain's implementation penalty, which is
+measured, not derived. It grows with the SNR as the fixed-point noise floor
+shows (``make float-chain``), so the lower bound is wider for 16QAM. The
+offset reading is the estimate in use (``dw``), whose spread comes from the
+window and average of ``FOE_CTRL``. The residual that it leaves is removed by
+the carrier recovery and does not appear in ``SNAP_FOE``. ``SNAP_TL_FREQ``
+is the timing loop's integrator, which carries the rate once the loop is
+locked, and its noise comes from the proportional-integral loop at the reset
+gains. The integrator is clamped to 0 to 2^24, so rates faster than nominal
+read 0 and the reading ends at about 3,900 ppm.
+
+These bounds were checked on the bit-true chain model with
+``make monitor-accuracy``, which runs the points in the table below and fails
+on any reading outside them. The loops acquire at 16 dB (QPSK) or 24 dB
+(16QAM) for the first half of each run, and the last 1,500 cycles are read.
 
 Interface timing
 ----------------
