@@ -104,13 +104,16 @@ Design limits
 - A DGD of half a symbol leaves the Gardner detector, summed over both
   polarizations, without slope, so the timing loop cannot lock there. The
   requirement asks for a quarter symbol.
-- 16QAM start-up depends on settings that differ from the reset values: a
-  fixed-length X-only CMA phase (``EQ_CONV.CONV_COUNT`` 0) and a smoother
-  frequency estimate (window 2^6, average 2^-5). One seed at the BER setting
-  never reaches a usable equalizer. The reset values suit QPSK. During the
-  16QAM start-up at P = 96 the pilot lock is found and lost once on five of
-  eight model seeds, which raises the pilot-loss interrupt before the link is
-  up (``make sim-top_qam_bittrue96`` shows it on seed 5).
+- 16QAM needs three writes beyond the reset values (``MODE``, ``EQ_CONV`` and
+  ``FOE_CTRL``, listed under Bring-up in ``doc/interface.rst``). The reset
+  values suit QPSK. Shorter blind phases than the reset lengths leave seed 5
+  of the BER setting with an unusable equalizer, so the bring-up keeps them.
+  DD-LMS then starts about 3,400 cycles after the relock.
+- During a 16QAM start-up the pilot lock can be found and lost again in the
+  blind phases (five of eight large-build model seeds). The ``tuser`` lock
+  bits show it. The pilot-loss interrupt and count are armed only once the
+  equalizer has reached the last phase of its sequence, so they no longer
+  report it.
 - The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
   slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
   The limit is documented, not enforced.
@@ -150,9 +153,9 @@ Verification gaps
   be wrong (``make sim-top_slip_qam``).
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
-- The monitor and loss-of-signal bounds of ``test_top_frontend`` (2 dB of SNR,
-  0.002/T of offset, 5 ppm, a few cycles of interrupt delay) are the
-  testbench's own, because the specifications state none.
+- The loss-of-signal interrupt delay that ``test_top_frontend`` allows (a few
+  cycles) is the testbench's own. The accuracy of the monitor readings is
+  now stated in ``doc/interface.rst``.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.

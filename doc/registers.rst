@@ -137,8 +137,8 @@ is also set in ``IRQ_ENABLE``, one cycle after the status bit.
      - PILOT_LOSS
      - pilot lock of either polarization was lost after the link came up. The
        source is armed per polarization by a lock held once the equalizer has
-       been in DD-LMS for 255 cycles, and disarmed by every start
-       (``doc/units/svl_pilot.rst``)
+       been in the last phase of its sequence for 255 cycles, and disarmed by
+       every start (``doc/units/svl_pilot.rst``)
    * - 2
      - TL_LOSS
      - the timing loop left lock
@@ -155,7 +155,7 @@ recovery and the pilot search, so either can also set TL_LOSS and CPR_LOSS
 when the loops were locked. A timing acquisition time-out restarts the carrier
 recovery in the same way. PILOT_LOSS is never set by a start (reset, relock,
 LOS or a timing acquisition time-out), nor by a pilot lock lost before the
-first lock of that start in DD-LMS. The pilot-lock loss count of
+first lock of that start in the equalizer's last phase. The pilot-lock loss count of
 ``SNAP_EVENTS`` counts the same events.
 
 Register map

@@ -402,6 +402,8 @@ module svl_top
       .rst_ni    (rst_n),
       .restart_i (restart),
       .snapshot_i(snapshot),
+      .dd_en_i   (cfg.eq.dd_en),
+      .mod_i     (cfg.mod),
       .fe_i      (fe_stat),
       .tl_i      (tl_stat),
       .eb_i      (eb_stat),

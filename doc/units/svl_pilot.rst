@@ -494,16 +494,17 @@ The monitor keeps one armed flag per polarization:
   ``STATUS.LOS`` set, and a timing acquisition time-out restart
   (``stat_tl_t.acq_restart``).
 - A cleared flag is set in a cycle where ``lock`` of its polarization is high
-  and the equalizer status has shown DD-LMS (phase 2) for the previous 255
-  cycles or more. The 255 cycles exceed the latency from the equalizer to the
-  pilot unit in both builds, so the blocks behind the lock were equalized in
-  DD-LMS.
+  and the equalizer status has shown the last phase of its sequence for the
+  previous 255 cycles or more. The last phase follows the active
+  configuration: DD-LMS when ``EQ_CTRL.DD_EN`` is set, otherwise RDE for
+  16QAM and joint CMA for QPSK. The 255 cycles exceed the latency from the
+  equalizer to the pilot unit in both builds, so the blocks behind the lock
+  were equalized in that phase.
 - A falling edge of ``lock`` counts as a loss only while the flag of its
   polarization is set.
 
 A start therefore never raises PILOT_LOSS, including the lock drop that the
-restart itself causes about four cycles later. With ``EQ_CTRL.DD_EN`` 0 the
-equalizer never reaches DD-LMS, and pilot losses are then not reported.
+restart itself causes about four cycles later.
 
 Testbenches
 -----------

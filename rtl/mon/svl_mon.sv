@@ -8,6 +8,8 @@ module svl_mon
     input  logic                    rst_ni,
     input  logic                    restart_i,
     input  logic                    snapshot_i,
+    input  logic                    dd_en_i,
+    input  mod_e                    mod_i,
     input  stat_fe_t                fe_i,
     input  stat_tl_t                tl_i,
     input  stat_eb_t                eb_i,
@@ -68,27 +70,35 @@ module svl_mon
 
   // PILOT-LOSS ARMING
   // A start disarms the pilot-loss source of both polarizations. A polarization arms again once its
-  // lock is high after the equalizer has stayed in DD-LMS for DD_SETTLE cycles, which is longer than
-  // the equalizer-to-pilot latency, so a lock found and lost in the blind phases raises nothing.
-  localparam int DD_SETTLE = 255;
+  // lock is high after the equalizer has stayed in the last phase of its sequence for FINAL_SETTLE
+  // cycles, which is longer than the equalizer-to-pilot latency, so a lock found and lost in the
+  // earlier phases raises nothing.
+  localparam int FINAL_SETTLE = 255;
 
-  logic       start;
-  logic [7:0] dd_cycles_q;
-  logic [1:0] pilot_armed_q;
+  logic                        start;
+  svl_eq_pkg::eq_phase_e       final_phase;
+  logic                  [7:0] final_cycles_q;
+  logic                  [1:0] pilot_armed_q;
 
   assign start = restart_i || fe_i.los || tl_i.acq_restart;
 
+  always_comb begin
+    if (dd_en_i) final_phase = svl_eq_pkg::PH_DD;
+    else if (mod_i == MOD_16QAM) final_phase = svl_eq_pkg::PH_RDE;
+    else final_phase = svl_eq_pkg::PH_CMA_XY;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dd_cycles_q   <= '0;
-      pilot_armed_q <= '0;
+      final_cycles_q <= '0;
+      pilot_armed_q  <= '0;
     end else if (start) begin
-      dd_cycles_q   <= '0;
-      pilot_armed_q <= '0;
+      final_cycles_q <= '0;
+      pilot_armed_q  <= '0;
     end else begin
-      if (eq_i.phase != 3'(svl_eq_pkg::PH_DD)) dd_cycles_q <= '0;
-      else if (dd_cycles_q != 8'(DD_SETTLE)) dd_cycles_q <= dd_cycles_q + 8'd1;
-      if (dd_cycles_q == 8'(DD_SETTLE)) pilot_armed_q <= pilot_armed_q | pilot_i.lock;
+      if (eq_i.phase != {1'b0, final_phase}) final_cycles_q <= '0;
+      else if (final_cycles_q != 8'(FINAL_SETTLE)) final_cycles_q <= final_cycles_q + 8'd1;
+      if (final_cycles_q == 8'(FINAL_SETTLE)) pilot_armed_q <= pilot_armed_q | pilot_i.lock;
     end
   end
 
