@@ -18,24 +18,42 @@ SYNTH_BLACKBOX = $(SYNTH_MACROS)
 UNIT ?= svl_top
 P ?= 32
 
-# $(1): top, $(2): P, $(3): output folder, $(4): black boxes if not the macros alone
+# $(1): top, $(2): parameters, $(3): output folder, $(4): black boxes if not the macros alone
 define synth_run
 	@mkdir -p $(3)
-	$(GATESYN) tools/synth.tcl top $(1) param P=$(2) filelist $(FILELIST) sdc $(SYNTH_SDC) \
+	$(GATESYN) tools/synth.tcl top $(1) param "$(2)" filelist $(FILELIST) sdc $(SYNTH_SDC) \
 	  out $(3) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
-	  blackbox "$(or $(4),$(SYNTH_BLACKBOX))" > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
+	  macros "$(SYNTH_MACROS)" blackbox "$(or $(4),$(SYNTH_BLACKBOX))" \
+	  > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
 	@cat $(3)/summary.txt
 endef
 
-# The top with every unit a black box: registers, monitor and the glue between units.
-SYNTH_UNITS = svl_fe svl_cd svl_interp svl_ebuf svl_tloop svl_eq svl_foe svl_cpr svl_pilot svl_demap
+# The top with every unit a black box: the glue between units.
+SYNTH_UNITS = svl_fe svl_cd svl_interp svl_ebuf svl_tloop svl_eq svl_foe svl_cpr svl_pilot svl_demap \
+  svl_regs svl_mon
 
-.PHONY: synth synth-unit synth-glue
+.PHONY: synth synth-unit synth-glue synth-part synth-whole
 synth-unit:
-	$(call synth_run,$(UNIT),$(P),$(BUILD)/synth/$(UNIT)_P$(P))
-
-synth:
-	$(call synth_run,$(TOP),$(P),$(BUILD)/synth/$(TOP)_P$(P))
+	$(call synth_run,$(UNIT),P=$(P),$(BUILD)/synth/$(UNIT)_P$(P))
 
 synth-glue:
-	$(call synth_run,$(TOP),$(P),$(BUILD)/synth/$(TOP)_glue_P$(P),$(SYNTH_MACROS) $(SYNTH_UNITS))
+	$(call synth_run,$(TOP),P=$(P),$(BUILD)/synth/$(TOP)_glue_P$(P),$(SYNTH_MACROS) $(SYNTH_UNITS))
+
+# One row of syn/hierarchy.tsv: RUN names the row, for the build P.
+SYNTH_PLAN = syn/hierarchy.tsv
+plan_field = $(shell awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)" {print $$$(1)}' $(SYNTH_PLAN))
+synth-part:
+	@test -n "$(call plan_field,3)" || (echo "synth-part: no row $(RUN) for P=$(P) in $(SYNTH_PLAN)"; exit 2)
+	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)))
+
+# The whole design, bottom-up: every row of the plan whose summary is missing or
+# older than the RTL runs, one at a time, then the table of units and total.
+synth:
+	@for run in $$(awk -F'\t' '$$1 == "$(P)" {print $$2}' $(SYNTH_PLAN)); do \
+	  summary=$(BUILD)/synth/P$(P)/$$run/summary.txt; \
+	  if [ ! -f $$summary ] || [ -n "$$(find rtl $(SYNTH_SDC) $(SYNTH_PLAN) -newer $$summary -type f -print -quit)" ]; then \
+	    $(MAKE) --no-print-directory synth-part P=$(P) RUN=$$run || exit 1; \
+	  fi; \
+	done
+	$(PYTHON) syn/synth_table.py --plan $(SYNTH_PLAN) --runs $(BUILD)/synth/P$(P) --build $(P)
+

@@ -1,5 +1,5 @@
 # WORDS
-set settings [dict create param {} blackbox {} dont_use {} threads 4]
+set settings [dict create param {} blackbox {} macros {} dont_use {} threads 4]
 foreach {name value} $argv {
   dict set settings $name $value
 }
@@ -96,6 +96,16 @@ regexp -line {^Startpoint (\S+),} $path_text match startpoint
 set results [file_text $out/results.txt]
 regexp -line {^cells (\S+)} $results match cells
 regexp -line {^registers (\S+)} $results match registers
+regexp -line {^area (\S+)} $results match area
+regexp -line {^peak memory (\S+ \S+)} $results match memory
+regexp -line {^cpu (\S+ \S+)} $results match cpu
+
+set macros 0
+foreach {match count name} [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+(\S+)\s*$} [file_text $out/cells.txt]] {
+  if {[lsearch -exact [dict get $settings macros] $name] >= 0} {
+    incr macros $count
+  }
+}
 
 set summary [open $out/summary.txt w]
 puts $summary "module            [dict get $settings top]"
@@ -105,3 +115,9 @@ puts $summary "slack, estimate   $estimate_slack ps (layout estimate with clock 
 puts $summary "slack, report     [format %.1f [worst_slack -max]] ps (ideal clock, fan-out wires)"
 puts $summary "worst path        $startpoint -> $endpoint"
 close $summary
+
+# The same figures as one line of fields for the table of the bottom-up build.
+set record [open $out/summary.tsv w]
+puts $record [join [list [dict get $settings top] [dict get $settings param] $cells $registers $macros \
+  $area [format %.1f [worst_slack -max]] $estimate_slack $startpoint $endpoint $cpu $memory] "\t"]
+close $record
