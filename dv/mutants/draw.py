@@ -40,6 +40,7 @@ OPERATORS = [
 CONTROL = re.compile(r"valid|state|count|cnt|epoch|_en\b|lock|restart|ready|pending|skip|"
                      r"fill|wr_|rd_|sel|bank|first|hold|mode|irq|commit|phase_q|search|"
                      r"run|done|busy|load|clear|start|stop")
+ASSERTION = re.compile(r"^\s*(`SVL_|assert\b|assume\b|cover\b|\w+\s*:\s*(assert|assume|cover)\b)")
 SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|typedef\b|input\b|output\b|"
                   r"import\b|module\b|end|begin|function\b|return\b|case\b|default\b|"
                   r"\)|assert|cover|initial\b|genvar\b|for\b)")
@@ -51,8 +52,14 @@ def candidates():
         unit = path.parent.name
         if unit not in UNIT_TEST or path.name.endswith("_pkg.sv"):
             continue
+        depth = 0
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or "SVL_" in text or "=" not in text or "|->" in text:
+            # An assertion that spans lines is skipped to its closing parenthesis, because a
+            # fault in its property changes no logic.
+            inside = depth > 0
+            if inside or ASSERTION.match(text):
+                depth = max(depth + text.count("(") - text.count(")"), 0)
+            if inside or SKIP.match(text) or "SVL_" in text or "=" not in text or "|->" in text:
                 continue
             if not any(re.search(p, text) for _, p, _ in OPERATORS):
                 continue
