@@ -388,7 +388,11 @@ async def test_coefficient_port(dut):
 
 @cocotb.test()
 async def test_readback_after_reset(dut):
-    """Both banks are zero after reset, so every read-back returns zero until a write."""
+    """Both banks are zero after reset, so every read-back returns zero until a write.
+
+    The first sample is taken in the cycle after reset, before any clock edge, where the
+    read-back still shows the word of the reset cycle.
+    """
     from cocotb.triggers import FallingEdge
     await reset(dut)
     await FallingEdge(dut.clk_i)
@@ -397,6 +401,9 @@ async def test_readback_after_reset(dut):
     for cycle in range(6):
         dut.coef_bank_i.value = cycle & 1
         dut.coef_addr_i.value = 5 * cycle
-        await FallingEdge(dut.clk_i)
+        await ReadOnly()
         seen.append(int(dut.coef_rdata_o.value))
+        await FallingEdge(dut.clk_i)
+    await ReadOnly()
+    seen.append(int(dut.coef_rdata_o.value))
     assert not any(seen), f"read-back after reset returned {[hex(v) for v in seen]}"
