@@ -9,6 +9,7 @@ SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_LIBS += $(SYNTH_MACROS:%=$(ASAP7_LIB_DIR)/%.lib)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/svl.sdc
+SYNTH_PART_SDC = syn/svl_part.sdc
 SYNTH_THREADS ?= 4
 
 # The macros' own simulation models are in the file list, so they are named as
@@ -18,10 +19,11 @@ SYNTH_BLACKBOX = $(SYNTH_MACROS)
 UNIT ?= svl_top
 P ?= 32
 
-# $(1): top, $(2): parameters, $(3): output folder, $(4): black boxes if not the macros alone
+# $(1): top, $(2): parameters, $(3): output folder, $(4): black boxes if not the macros alone,
+# $(5): constraints if not those of a unit
 define synth_run
 	@mkdir -p $(3)
-	$(GATESYN) tools/synth.tcl top $(1) param "$(2)" filelist $(FILELIST) sdc $(SYNTH_SDC) \
+	$(GATESYN) tools/synth.tcl top $(1) param "$(2)" filelist $(FILELIST) sdc $(or $(5),$(SYNTH_SDC)) \
 	  out $(3) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
 	  macros "$(SYNTH_MACROS)" blackbox "$(or $(4),$(SYNTH_BLACKBOX))" \
 	  > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
@@ -39,19 +41,20 @@ synth-unit:
 synth-glue:
 	$(call synth_run,$(TOP),P=$(P),$(BUILD)/synth/$(TOP)_glue_P$(P),$(SYNTH_MACROS) $(SYNTH_UNITS))
 
-# One row of syn/hierarchy.tsv: RUN names the row, for the build P.
+# One row of syn/hierarchy.tsv: RUN names the row, for the build P. A sub-module
+# (a run named unit.part) takes the constraints of a block between registers.
 SYNTH_PLAN = syn/hierarchy.tsv
 plan_field = $(shell awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)" {print $$$(1)}' $(SYNTH_PLAN))
 synth-part:
 	@test -n "$(call plan_field,3)" || (echo "synth-part: no row $(RUN) for P=$(P) in $(SYNTH_PLAN)"; exit 2)
-	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)))
+	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)),$(if $(findstring .,$(RUN)),$(SYNTH_PART_SDC)))
 
 # The whole design, bottom-up: every row of the plan whose summary is missing or
 # older than the RTL runs, one at a time, then the table of units and total.
 synth:
 	@for run in $$(awk -F'\t' '$$1 == "$(P)" {print $$2}' $(SYNTH_PLAN)); do \
 	  summary=$(BUILD)/synth/P$(P)/$$run/summary.txt; \
-	  if [ ! -f $$summary ] || [ -n "$$(find rtl $(SYNTH_SDC) $(SYNTH_PLAN) -newer $$summary -type f -print -quit)" ]; then \
+	  if [ ! -f $$summary ] || [ -n "$$(find rtl $(SYNTH_SDC) $(SYNTH_PART_SDC) $(SYNTH_PLAN) -newer $$summary -type f -print -quit)" ]; then \
 	    $(MAKE) --no-print-directory synth-part P=$(P) RUN=$$run || exit 1; \
 	  fi; \
 	done
