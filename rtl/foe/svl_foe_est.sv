@@ -43,11 +43,6 @@ module svl_foe_est
   } s1_t;
 
   typedef struct packed {
-    logic signed [Q1_W-1:0] re;
-    logic signed [Q1_W-1:0] im;
-  } q1_t;
-
-  typedef struct packed {
     logic live;    // entered after the last restart
     logic usable;
     logic epoch;
@@ -86,16 +81,17 @@ module svl_foe_est
     return r;
   endfunction
 
-  function automatic q1_t square_s(s1_t a);
+  function automatic logic [Q1_W-1:0] square_s_re(s1_t a);
     logic signed [Q_W-1:0] re;
-    logic signed [Q_W-1:0] im;
-    q1_t r;
     re = $signed(a.re) * $signed(a.re) - $signed(a.im) * $signed(a.im) +
         (Q_W'(1) <<< (SQ_SHIFT - 1));
+    return Q1_W'(re >>> SQ_SHIFT);
+  endfunction
+
+  function automatic logic [Q1_W-1:0] square_s_im(s1_t a);
+    logic signed [Q_W-1:0] im;
     im = (($signed(a.re) * $signed(a.im)) <<< 1) + (Q_W'(1) <<< (SQ_SHIFT - 1));
-    r.re = Q1_W'(re >>> SQ_SHIFT);
-    r.im = Q1_W'(im >>> SQ_SHIFT);
-    return r;
+    return Q1_W'(im >>> SQ_SHIFT);
   endfunction
 
   // Leading zeros of a word padded to 64 bits, halving the search each step.
@@ -142,18 +138,21 @@ module svl_foe_est
   end
 
   // FOURTH POWERS
-  s1_t  [LANES-1:0]           s1_q;
+  // The squares are held twice, one copy for each part of the fourth power, and
+  // kept apart in synthesis, because one register cannot drive all three
+  // products in a cycle at P = 96.
+  (* keep *) s1_t [LANES-1:0] s1_re_q;
+  (* keep *) s1_t [LANES-1:0] s1_im_q;
   logic [LANES-1:0][Q1_W-1:0] q1_re_q;
   logic [LANES-1:0][Q1_W-1:0] q1_im_q;
 
   always_ff @(posedge clk_i) begin
     if (step) begin
       for (int k = 0; k < LANES; k++) begin
-        q1_t q;
-        s1_q[k] <= square_d(d1_q[k]);
-        q = square_s(s1_q[k]);
-        q1_re_q[k] <= q.re;
-        q1_im_q[k] <= q.im;
+        s1_re_q[k] <= square_d(d1_q[k]);
+        s1_im_q[k] <= square_d(d1_q[k]);
+        q1_re_q[k] <= square_s_re(s1_re_q[k]);
+        q1_im_q[k] <= square_s_im(s1_im_q[k]);
       end
     end
   end
