@@ -51,7 +51,11 @@ def qpsk_errors(sym, bits, psi):
 # BIT-TRUE MODEL
 LAT_OUT = 37
 LAT_ERR = 38
-QUARTER_DELAY = 9  # blocks from a quarter-turn count to the integral sum that takes it
+FREQ_LIMIT = 1 << 37  # 1/(8T) in the format of psi
+AID_DELAY = 5  # blocks from an aid block sum to the frequency that takes it
+NOLOCK_CLEAR_DELAY = 34  # blocks from the no-lock count reaching its limit to the DPLL clear
+IDLE_MAX = (1 << 16) - 1
+AID_SHIFT_DEFAULT, AID_COUNT_DEFAULT, AID_THRESH_DEFAULT, NOLOCK_DEFAULT = 4, 16, 64, 0
 W = 14
 MASK40 = (1 << 40) - 1
 AT = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5]
@@ -132,16 +136,27 @@ class CprPolarization:
     def __init__(self, p):
         self.p = p
         self.clear()
+        self.lock = False
+        self.stat_freq = 0
 
     def clear(self):
         p = self.p
         self.prev_v = (np.zeros(p, dtype=np.int64), np.zeros(p, dtype=np.int64))
         self.carry = 0
         self.raw = 0
+        self.clear_dpll()
+        self.clear_at = None
+
+    def clear_dpll(self):
         self.psi = 0
-        self.f_hist = [0, 0, 0]  # f(b-1), f(b-2), f(b-3)
+        self.f_hist = [0, 0, 0]  # f(b-1), f(b-2), f(b-3), signed
         self.d_hist = [0, 0]  # D(b-1), D(b-2)
-        self.n_hist = [0] * QUARTER_DELAY  # N(b-1) .. N(b-9)
+        self.aid_hist = [0] * AID_DELAY  # a(b-1) .. a(b-5)
+        self.last_eps = 0
+        self.average = 0
+        self.aid_on = True
+        self.run = 0
+        self.idle = 0
 
     def vv_phase(self, v, next_v, cfg):
         p = self.p
@@ -165,56 +180,82 @@ class CprPolarization:
 
     def dpll_phase(self, phi, cfg, ring=None):
         p = self.p
+        if self.clear_at is not None:
+            self.clear_at -= 1
+            if self.clear_at == 0:
+                self.clear_dpll()
+                self.clear_at = None
         if not cfg["dpll_en"]:
-            self.psi = 0
-            self.f_hist = [0] + self.f_hist[:2]
-            self.d_hist = [0] + self.d_hist[:1]
-            self.n_hist = [0] + self.n_hist[:-1]
+            self.clear_dpll()
+            self.clear_at = None
+            self.lock = False
+            self.stat_freq = 0
             return np.zeros(p, dtype=np.int64)
         kp, ki = cfg["kp_shift"], cfg["ki_shift"]
         lat = 2 if cfg["l2"] else 1
+        m_bits = (p - 1).bit_length()
+        k = np.arange(p, dtype=np.int64)
 
         # frequency
-        shift = ki + (p - 1).bit_length() - 8
+        shift = ki + m_bits - 8
         d_used = self.d_hist[lat - 1]
         step = d_used >> shift if shift >= 0 else d_used << -shift
-        f_now = (self.f_hist[0] + step) & MASK40
+        jump = int(signed(step & MASK40, 40))
+        block_freq = self.f_hist[0] + jump + self.aid_hist[-1]
+        f_now = min(max(block_freq, -FREQ_LIMIT), FREQ_LIMIT - 1)
+        block_freq &= MASK40
 
         # ramp and lane errors
         g = self.f_hist[2]
-        c = [((((int(phi[i]) << 24) - i * g) & MASK40) >> 24) % (1 << W) for i in range(p)]
+        c = ((((np.asarray(phi, dtype=np.int64) << 24) - k * g) & MASK40) >> 24) % (1 << W)
         low = (self.psi >> 24) % (1 << W)
-        ring = np.full(p, OUTER) if ring is None else ring
-        eps = []
-        for ci, rc in zip(c, ring):
-            t = (ci - low) % (1 << W)
-            if rc == MIDDLE:
-                eps.append(t - (MIDDLE_NEAR if t < (1 << (W - 1)) else MIDDLE_FAR))
-            else:
-                eps.append(t - (1 << (W - 1)))
+        ring = np.full(p, OUTER) if ring is None else np.asarray(ring)
+        t = (c - low) % (1 << W)
+        middle = np.where(t < (1 << (W - 1)), MIDDLE_NEAR, MIDDLE_FAR)
+        eps = np.where(ring == MIDDLE, t - middle, t - (1 << (W - 1)))
 
-        # ramp correction and sums
-        delta = int(signed((self.f_hist[0] - self.f_hist[2]) & MASK40, 40)) >> 16
-        total = sum(eps)
-        weighted = sum((p - 1 - i) * e for i, e in enumerate(eps))
-        total8 = total * (1 << 8) - (p * (p - 1) // 2) * delta
-        d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp)) - self.n_hist[-1] * (1 << 30)
-
-        # lane phases, quarter turns against each lane phase, next block start
-        lanes = []
-        pre8 = 0
-        quarters = 0
-        for m, e in enumerate(eps):
-            eps8 = e * (1 << 8) - m * delta
-            v = eps8 - (pre8 >> kp)
-            quarters += min(max((v + (1 << 21)) >> 22, -128), 127)
-            pre8 += eps8
-            lanes.append(((self.psi + pre8 * (1 << (16 - kp)) + (m + 1) * f_now) & MASK40) >> 24)
-        self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * f_now) & MASK40
+        # ramp correction, sums and lane phases
+        delta = (self.f_hist[0] - self.f_hist[2]) >> 16
+        total8 = int(eps.sum()) * (1 << 8) - (p * (p - 1) // 2) * delta
+        weighted = int(((p - 1 - k) * eps).sum())
+        d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp))
+        pre8 = np.cumsum(eps * (1 << 8) - k * delta)
+        lanes = ((self.psi + pre8 * (1 << (16 - kp)) + (k + 1) * block_freq) & MASK40) >> 24
+        self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * block_freq) & MASK40
         self.f_hist = [f_now] + self.f_hist[:2]
         self.d_hist = [d_now] + self.d_hist[:1]
-        self.n_hist = [quarters] + self.n_hist[:-1]
-        return np.array(lanes, dtype=np.int64) % (1 << 16)
+
+        # frequency aid
+        diffs = np.diff(np.concatenate(([self.last_eps], eps)))
+        aid_sum = int(signed(diffs, W).sum())
+        self.last_eps = int(eps[-1])
+        increment = aid_sum << (24 - m_bits - cfg["aid_shift"]) if cfg["aid_en"] and self.aid_on else 0
+        self.aid_hist = [increment] + self.aid_hist[:-1]
+        self.average += aid_sum - (self.average >> 3)
+        self.gate(cfg)
+        self.lock = not self.aid_on
+        self.stat_freq = f_now
+        return lanes % (1 << 16)
+
+    def gate(self, cfg):
+        p = self.p
+        level = abs(self.average)
+        if self.aid_on:
+            side = 2 * level < p * cfg["aid_thresh"]
+        else:
+            side = level >= p * cfg["aid_thresh"]
+        self.run = self.run + 1 if side else 0
+        if self.run == max(cfg["aid_count"], 1):
+            self.aid_on = not self.aid_on
+            self.run = 0
+        if self.clear_at is not None:
+            self.idle = 0
+        elif self.aid_on:
+            self.idle = min(self.idle + 1, IDLE_MAX)
+        else:
+            self.idle = 0
+        if cfg["nolock_blocks"] and self.idle == cfg["nolock_blocks"]:
+            self.clear_at = NOLOCK_CLEAR_DELAY
 
     def block(self, re, im, next_re, next_im, cfg, next_mod=None):
         """next_mod is the format of the next valid block, whose rings are its own."""
@@ -230,7 +271,7 @@ class CprPolarization:
 
     @property
     def freq(self):
-        return int(signed(self.f_hist[0] >> 24, 16))
+        return int(signed(self.stat_freq >> 24, 16))
 
 
 def rotate_out(re, im, phase):
@@ -283,6 +324,10 @@ class CprModel:
         for pol in self.pols:
             pol.clear()
         self.count = 0
+
+    @property
+    def lock(self):
+        return [int(pol.lock) for pol in self.pols]
 
     def block(self, pols, next_pols, mode, ph0, dw, cfg, next_mod=None):
         """pols and next_pols: ((re, im) of X, (re, im) of Y) as int64 arrays; cfg carries mod."""

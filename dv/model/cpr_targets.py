@@ -29,7 +29,9 @@ class Setting:
     l2: int = 0
 
     def cfg(self):
-        return dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=self.kp_shift, ki_shift=self.ki_shift, l2=self.l2)
+        return dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=self.kp_shift, ki_shift=self.ki_shift, l2=self.l2,
+                    aid_en=1, aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
+                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT)
 
 
 # Small build at the stated gains and at Kp = 2^-5. The large build keeps the small build's
@@ -84,6 +86,30 @@ def parallel_decisions(setting, rx):
         zr, zi = cpr.rotate_out(re[lanes], im[lanes], phase)
         out[lanes] = zr + 1j * zi
     return out
+
+
+def lock_trace(setting, rx):
+    """CPR lock of one polarization after every block, V&V off."""
+    p = setting.p
+    re, im = fixed(rx)
+    state = cpr.CprPolarization(p)
+    cfg = setting.cfg()
+    locks = []
+    for b in range(len(re) // p):
+        lanes = slice(b * p, (b + 1) * p)
+        state.block(re[lanes], im[lanes], re[lanes], im[lanes], cfg)
+        locks.append(bool(state.lock))
+    return locks
+
+
+def aid_transitions(setting, offset, snr_db, symbols, seed=1):
+    """First block with CPR lock and the number of lock changes after it (None, None without lock)."""
+    stim = stimulus(seed, symbols, setting.baud, offset=offset)
+    locks = lock_trace(setting, stim.received(snr_db))
+    if True not in locks:
+        return None, None
+    first = locks.index(True)
+    return first, sum(a != b for a, b in zip(locks[first:], locks[first + 1:]))
 
 
 def serial_decisions(rx, kp=SERIAL_KP, ki=SERIAL_KI):

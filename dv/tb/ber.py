@@ -5,7 +5,7 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from chan import channel
-from model import float_chain
+from model import cpr, float_chain
 from model.chain import ChainModel, config_from_word
 from tb import check
 from tb.bus import pack_struct, pkg_structs
@@ -66,7 +66,9 @@ def unit_fields(s, mod):
         "eq": dict(dd_en=1, mu_cma_shift=12, mu_dd_shift=12, cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy,
                    mu_rde_shift=13, rde_updates=s.rde, conv_thresh=4096, conv_count=8, corr_thresh=32768),
         "foe": dict(en=1, win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift),
-        "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10),
+        "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10, aid_en=1,
+                    aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
+                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT),
         "pilot": dict(spacing=s.spacing, lock_count=4, err_limit=8),
         "demap": dict(noise_shift=6),
         "mod": mod,

@@ -168,7 +168,8 @@ def compare(dut, stream, records, include_last=False):
 
 
 def cfg(**overrides):
-    base = dict(vv_en=1, vv_n=8, dpll_en=1, kp_shift=5, ki_shift=7, l2=0)
+    base = dict(vv_en=1, vv_n=8, dpll_en=1, kp_shift=5, ki_shift=7, l2=0, aid_en=1, aid_shift=4, aid_count=8,
+                aid_thresh=1024, nolock_blocks=0)
     base.update(overrides)
     return base
 
@@ -183,7 +184,8 @@ async def bit_true(dut, l2, seed):
     stream = Stream(rng, p, blocks, valid, offset=0.0005, linewidth_t=2e-5, snr_db=12, burst=burst)
     stream.set_cfg(0, **cfg(l2=l2))
     third = stream.cycles // 3
-    stream.commit(third, **cfg(l2=l2, vv_n=3, kp_shift=4, ki_shift=6))
+    stream.commit(third, **cfg(l2=l2, vv_n=3, kp_shift=4, ki_shift=6, aid_count=2, aid_thresh=4000,
+                               nolock_blocks=12))
     stream.restart[third + 17] = 1
     stream.commit(2 * third, **cfg(l2=l2, vv_en=0, vv_n=20, kp_shift=6, ki_shift=9))
     stream.commit(2 * third + 30, **cfg(l2=l2, dpll_en=0, vv_n=0))
