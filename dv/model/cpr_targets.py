@@ -113,8 +113,9 @@ def aid_transitions(setting, offset, snr_db, symbols, seed=1):
 
 
 def serial_decisions(rx, kp=SERIAL_KP, ki=SERIAL_KI):
+    """Symbol n is rotated by psi(n-1), the phase its error was measured against."""
     psi = cpr.serial_dpll(np.angle(rx), kp, ki)
-    return rx * np.exp(-1j * psi)
+    return rx * np.exp(-1j * np.concatenate(([0.0], psi[:-1])))
 
 
 def bit_errors(z, bits, start=ACQUIRE):

@@ -14,6 +14,7 @@ QUIET = ((512, 512), (516, 513), (516, 513), (512, 512))
 IMPULSE_ANGLE = 0.75  # rad, inside the quarter turn around pi/4
 IMPULSE_AT = 6
 AID_DELAY = 5
+FREQ_RAIL = 1 << 37  # 1/(8T) in the loop's frequency format
 NOLOCK_DELAY = 34  # blocks from the no-lock count reaching its limit to the cleared block
 
 
@@ -309,6 +310,22 @@ async def test_nolock_timeout(dut):
         assert history[b + 1]["freq"] == (0, 0) and history[b]["freq"] != (0, 0), \
             f"block {b}: frequency {history[b]['freq']} before and {history[b + 1]['freq']} after"
     dut._log.info("cleared blocks %s, restart after block %d", expected, restart_after)
+
+
+@cocotb.test()
+async def test_frequency_rail(dut):
+    """With the aid at full gain the frequency overshoots to +/-1/(8T), holds there and never wraps."""
+    p = build_p(dut)
+    setting = stated(p)
+    rail = {1: (FREQ_RAIL - 1) >> 24, -1: -FREQ_RAIL >> 24}
+    for sign in (1, -1):
+        stream = acquisition_stream(p, 60, 171 + sign, offset=0.1 * sign, snr_db=20.0)
+        stream.set_cfg(0, **aid_cfg(setting, aid_shift=0, aid_thresh=0))
+        records, _, model = await run_and_check(dut, stream)
+        freqs = [int(cpr.signed(h["freq"][0], 16)) for h in model.history]
+        hits = freqs.count(rail[sign])
+        dut._log.info("offset %+.1f/T: frequency %s", 0.1 * sign, freqs[:20])
+        assert hits >= 2, f"the model did not reach the rail {rail[sign]}: {freqs}"
 
 
 @cocotb.test()
