@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second pass over the plan added the cases from R13
-on. Each row gives the failing case, its severity, the fix and the test or run
-that covers it. A case marked open has no passing test today and is listed in
-the known issues.
+on, and a review of the CPR's frequency-aided pull-in added R19 to R21. Each
+row gives the failing case, its severity, the fix and the test or run that
+covers it. A case marked open has no passing test today and is listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -200,3 +201,49 @@ the known issues.
      - ``test_loop_bittrue`` and ``test_restart_relock`` in
        ``make sim-timing``; ``test_relock_odd_parity`` in ``make sim-tlock``
        (at P = 96 it misses the RMS target by 0.05% UI, listed)
+   * - R19
+     - Registering the integral sum and forming the lane ramp a stage ahead,
+       read literally, delays block b's integral sum to block b+2 or b+3, so
+       L = 32 at P = 32 becomes 64 or 96. With the reference scaling the loop
+       at l = 2 then has a root pair at about 1.21 and diverges.
+     - high
+     - l = 1 is kept in the small build. The newest integral step enters the
+       next block's phase and lane sums as carry-save operands with no
+       carry-propagate add between, and only older frequency terms are formed
+       a stage ahead. The CPR specification gives the integral path cycle by
+       cycle.
+     - ``test_integral_impulse`` in ``make sim-cpr_aid`` and
+       ``make sim-cpr_aid96`` (an error impulse in block b first moves the
+       lane phases in block b+1 at l = 1 and b+2 at l = 2, bit for bit with
+       the model, at both builds); ``test_bit_true_l1`` and
+       ``test_bit_true_l2`` in ``make sim-cpr`` and ``make sim-cpr96``
+   * - R20
+     - A lock measure on the block mean of the squared wrapped error reads
+       about 0.16 rad^2 when locked at the stated gains and about 0.21 when
+       sweeping, so any threshold either never turns the aid off or toggles
+       it every few tens of blocks.
+     - high
+     - The aid is gated by its own block-averaged output, the measured
+       residual frequency, below a threshold for a count of blocks, with
+       hysteresis.
+     - ``test_aid_transitions`` in ``make sim-cpr_aid`` and
+       ``make sim-cpr_aid96`` (QPSK at 11.4 dB, gate changes after lock
+       counted on the unit and on 120,000 symbols of the model, none
+       allowed); ``make cpr-capture`` at the stated gains, at Kp = 2^-5 and
+       in the large build
+   * - R21
+     - Noise above the LOS threshold without a signal for about 1 ms. The aid
+       random-walks the frequency over the whole range. A wrapped frequency
+       can settle at a quarter turn per symbol, where lock is reported and
+       pilots still agree while the data is wrong. A saturated one can stick
+       on the rail.
+     - high
+     - The DPLL frequency saturates at +/-1/(8T) and never wraps. The
+       frequency and the aid are cleared and the aid re-armed on every
+       restart (relock, loss of signal, timing acquisition restart) and after
+       a programmable count of blocks without CPR lock.
+     - ``test_frequency_rail``, ``test_relock_during_acquisition``,
+       ``test_nolock_timeout`` and ``test_epoch_during_acquisition`` in
+       ``make sim-cpr_aid`` and ``make sim-cpr_aid96``. The top-level case
+       (noise alone, then the far end at +0.1/T with the estimator off) has
+       no test yet.
