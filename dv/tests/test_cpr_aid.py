@@ -88,7 +88,10 @@ async def run_and_check(dut, stream, include_last=True):
     for name in ("freq", "lock"):
         got = stat_trace(records, name)
         want = collapse([h[name] for h in model.history])
-        assert got == want, f"stat_o.{name} went through {got[:12]}..., the model through {want[:12]}..."
+        if got != want:
+            at = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b), min(len(got), len(want)))
+            raise AssertionError(f"stat_o.{name}: value {at} of the sequence differs, unit {got[at - 2:at + 3]}, "
+                                 f"model {want[at - 2:at + 3]}")
     return records, results, model
 
 

@@ -1,13 +1,13 @@
-"""svl_cpr on 16QAM: lock and the size of every equalizer error, read at the ports.
+"""svl_cpr on 16QAM: bit for bit against the model, lock and the size of every equalizer error.
 
-The checks need no model of the unit. The output symbols must lie on the 16QAM
-grid after lock, and each error must have the size that its definition gives
-from the port values, because every rotation in it keeps the modulus.
+The port checks need no model of the unit. The output symbols must lie on the
+16QAM grid after lock, and each error must have the size that its definition
+gives from the port values, because every rotation in it keeps the modulus.
 """
 import cocotb
 import numpy as np
 
-from model import chain
+from model import chain, cpr
 from tb.bus import pack_cplx, pack_struct, pkg_structs, run_cycles, start_clock_reset, unpack_cplx
 
 SYM_W = 12
@@ -57,8 +57,10 @@ async def run_qam(dut, blocks, vv_en, seed):
     mode = rng.choice([ERR_NONE, ERR_CMA, ERR_RDE, ERR_DD], size=cycles)
     ph0 = rng.integers(0, 1 << 16, cycles)
     dw = rng.integers(0, 1 << 16, cycles)
-    cfg = pack_struct(STRUCTS["cfg_cpr_t"], vv_en=vv_en, vv_n=8, dpll_en=1, kp_shift=5 if p == 32 else 7,
-                      ki_shift=7, l2=0)
+    fields = dict(vv_en=vv_en, vv_n=8, dpll_en=1, kp_shift=5 if p == 32 else 7, ki_shift=7, l2=0, aid_en=1,
+                  aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
+                  aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT)
+    cfg = pack_struct(STRUCTS["cfg_cpr_t"], **fields)
     ports = []
     for t in range(cycles + LAT_ERR + 4):
         c = min(t, cycles - 1)
@@ -73,7 +75,25 @@ async def run_qam(dut, blocks, vv_en, seed):
         getattr(dut, name).value = value
     await start_clock_reset(dut)
     records = await run_cycles(dut, ports, ["x_o", "y_o", "err_x_o", "err_y_o", "err_phase_o"])
+    bit_exact(p, x, slots, mode, ph0, dw, dict(fields, mod=MOD_16QAM), records)
     return p, x, slots, mode, records
+
+
+def bit_exact(p, x, slots, mode, ph0, dw, fields, records):
+    """Every output symbol and error equals the model's; the last block has no lookahead and is left out."""
+    model = cpr.CprModel(p)
+    for t, nxt in zip(slots[:-1], slots[1:]):
+        pols = tuple((x[pol, 0, t], x[pol, 1, t]) for pol in range(2))
+        following = tuple((x[pol, 0, nxt], x[pol, 1, nxt]) for pol in range(2))
+        out, err, phase = model.block(pols, following, int(mode[t]), int(ph0[t]), int(dw[t]), fields)
+        assert records[t + LAT_ERR]["err_phase_o"] == phase, f"err_phase_o of the block at cycle {t}"
+        for pol in range(2):
+            got = unpack_cplx(records[t + LAT][("x_o", "y_o")[pol]], SYM_W, p)
+            assert np.array_equal(got[0], out[pol][0]) and np.array_equal(got[1], out[pol][1]), \
+                f"pol {pol} output of the block at cycle {t} differs from the model"
+            got = unpack_cplx(records[t + LAT_ERR][("err_x_o", "err_y_o")[pol]], SYM_W, p // 4)
+            assert np.array_equal(got[0], err[pol][0]) and np.array_equal(got[1], err[pol][1]), \
+                f"pol {pol} error of the block at cycle {t} (mode {mode[t]}) differs from the model"
 
 
 def check(dut, p, x, slots, mode, records):
