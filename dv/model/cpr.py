@@ -185,12 +185,7 @@ class CprPolarization:
             if self.clear_at == 0:
                 self.clear_dpll()
                 self.clear_at = None
-        if not cfg["dpll_en"]:
-            self.clear_dpll()
-            self.clear_at = None
-            self.lock = False
-            self.stat_freq = 0
-            return np.zeros(p, dtype=np.int64)
+        enabled = bool(cfg["dpll_en"])
         kp, ki = cfg["kp_shift"], cfg["ki_shift"]
         lat = 2 if cfg["l2"] else 1
         m_bits = (p - 1).bit_length()
@@ -202,7 +197,7 @@ class CprPolarization:
         step = d_used >> shift if shift >= 0 else d_used << -shift
         jump = int(signed(step & MASK40, 40))
         block_freq = self.f_hist[0] + jump + self.aid_hist[-1]
-        f_now = min(max(block_freq, -FREQ_LIMIT), FREQ_LIMIT - 1)
+        f_now = min(max(block_freq, -FREQ_LIMIT), FREQ_LIMIT - 1) if enabled else 0
         block_freq &= MASK40
 
         # ramp and lane errors
@@ -215,13 +210,18 @@ class CprPolarization:
         eps = np.where(ring == MIDDLE, t - middle, t - (1 << (W - 1)))
 
         # ramp correction, sums and lane phases
-        delta = (self.f_hist[0] - self.f_hist[2]) >> 16
-        total8 = int(eps.sum()) * (1 << 8) - (p * (p - 1) // 2) * delta
-        weighted = int(((p - 1 - k) * eps).sum())
-        d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp))
-        pre8 = np.cumsum(eps * (1 << 8) - k * delta)
-        lanes = ((self.psi + pre8 * (1 << (16 - kp)) + (k + 1) * block_freq) & MASK40) >> 24
-        self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * block_freq) & MASK40
+        if enabled:
+            delta = (self.f_hist[0] - self.f_hist[2]) >> 16
+            total8 = int(eps.sum()) * (1 << 8) - (p * (p - 1) // 2) * delta
+            weighted = int(((p - 1 - k) * eps).sum())
+            d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp))
+            pre8 = np.cumsum(eps * (1 << 8) - k * delta)
+            lanes = ((self.psi + pre8 * (1 << (16 - kp)) + k * block_freq) & MASK40) >> 24
+            self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * block_freq) & MASK40
+        else:
+            d_now = 0
+            lanes = np.zeros(p, dtype=np.int64)
+            self.psi = 0
         self.f_hist = [f_now] + self.f_hist[:2]
         self.d_hist = [d_now] + self.d_hist[:1]
 
@@ -245,7 +245,7 @@ class CprPolarization:
         else:
             side = level >= p * cfg["aid_thresh"]
         self.run = self.run + 1 if side else 0
-        if self.run == max(cfg["aid_count"], 1):
+        if self.run >= max(cfg["aid_count"], 1):
             self.aid_on = not self.aid_on
             self.run = 0
         if self.clear_at is not None:
