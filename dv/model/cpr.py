@@ -196,12 +196,16 @@ class CprPolarization:
         d_used = self.d_hist[lat - 1]
         step = d_used >> shift if shift >= 0 else d_used << -shift
         jump = int(signed(step & MASK40, 40))
-        block_freq = self.f_hist[0] + jump + self.aid_hist[-1]
-        f_now = min(max(block_freq, -FREQ_LIMIT), FREQ_LIMIT - 1) if enabled else 0
-        block_freq &= MASK40
+        boost = self.aid_hist[-1]
+        if self.f_hist[0] >= FREQ_LIMIT:
+            jump, boost = min(jump, 0), min(boost, 0)
+        elif self.f_hist[0] < -FREQ_LIMIT:
+            jump, boost = max(jump, 0), max(boost, 0)
+        f_now = self.f_hist[0] + jump + boost if enabled else 0
+        block_freq = f_now & MASK40
 
         # ramp and lane errors
-        g = self.f_hist[2]
+        g = self.f_hist[2] & MASK40
         c = ((((np.asarray(phi, dtype=np.int64) << 24) - k * g) & MASK40) >> 24) % (1 << W)
         low = (self.psi >> 24) % (1 << W)
         ring = np.full(p, OUTER) if ring is None else np.asarray(ring)
@@ -211,7 +215,7 @@ class CprPolarization:
 
         # ramp correction, sums and lane phases
         if enabled:
-            delta = (self.f_hist[0] - self.f_hist[2]) >> 16
+            delta = int(signed((self.f_hist[0] - self.f_hist[2]) >> 16, 24))
             total8 = int(eps.sum()) * (1 << 8) - (p * (p - 1) // 2) * delta
             weighted = int(((p - 1 - k) * eps).sum())
             d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp))

@@ -14,7 +14,7 @@ QUIET = ((512, 512), (516, 513), (516, 513), (512, 512))
 IMPULSE_ANGLE = 0.75  # rad, inside the quarter turn around pi/4
 IMPULSE_AT = 6
 AID_DELAY = 5
-FREQ_RAIL = 1 << 37  # 1/(8T) in the loop's frequency format
+RAIL = 1 << 13  # 1/(8T) in stat_o.freq units
 NOLOCK_DELAY = 34  # blocks from the no-lock count reaching its limit to the cleared block
 
 
@@ -317,18 +317,22 @@ async def test_nolock_timeout(dut):
 
 @cocotb.test()
 async def test_frequency_rail(dut):
-    """With the aid at full gain the frequency overshoots to +/-1/(8T), holds there and never wraps."""
+    """With the aid at full gain the frequency overshoots past +/-1/(8T) and stops there.
+
+    The aid's five-block delay lets the frequency pass the limit by up to one increment, after which
+    every outward step is dropped, so the frequency holds until the aid turns it back.
+    """
     p = build_p(dut)
     setting = stated(p)
-    rail = {1: (FREQ_RAIL - 1) >> 24, -1: -FREQ_RAIL >> 24}
     for sign in (1, -1):
         stream = acquisition_stream(p, 60, 171 + sign, offset=0.1 * sign, snr_db=20.0)
         stream.set_cfg(0, **aid_cfg(setting, aid_shift=0, aid_thresh=0))
         records, _, model = await run_and_check(dut, stream)
         freqs = [int(cpr.signed(h["freq"][0], 16)) for h in model.history]
-        hits = freqs.count(rail[sign])
         dut._log.info("offset %+.1f/T: frequency %s", 0.1 * sign, freqs[:20])
-        assert hits >= 2, f"the model did not reach the rail {rail[sign]}: {freqs}"
+        held = [a for a, b in zip(freqs, freqs[1:]) if a == b and a * sign >= RAIL]
+        assert held, f"the model never held the frequency at or beyond the rail: {freqs}"
+        assert max(abs(f) for f in freqs) < 2 * RAIL, f"the frequency ran far past the rail: {freqs}"
 
 
 @cocotb.test()

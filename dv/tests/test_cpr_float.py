@@ -7,7 +7,7 @@ the same quantized input symbols.
 import cocotb
 import numpy as np
 
-from model import dpll_float
+from model import cpr, dpll_float
 from tb.bus import pack_cplx, pack_struct, pkg_structs, run_cycles, start_clock_reset, unpack_cplx
 
 SYM_W = 12
@@ -139,14 +139,19 @@ async def test_vv_float(dut):
 
 @cocotb.test()
 async def test_pull_in(dut):
-    """Pull-in with V&V off and l = 1: 0.02 cycles per symbol in the small build, 0.005 in the large."""
+    """Pull-in with V&V off, l = 1 and the aid at its reset settings: 0.02 cycles per symbol in the small
+    build, 0.005 in the large."""
     p = len(dut.x_i) // (2 * SYM_W)
     kp_shift, ki_shift, kp, ki = loop_settings(p)
     blocks = 400
     offset = 0.02 if p == 32 else 0.005
     rng = np.random.default_rng(13)
     pols = [make_symbols(rng, blocks * p, offset, 0.0, 1000), make_symbols(rng, blocks * p, -offset, 0.0, 1000)]
-    cfg = dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=kp_shift, ki_shift=ki_shift, l2=0)
+    cfg = dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=kp_shift, ki_shift=ki_shift, l2=0, aid_en=1,
+               aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT, aid_thresh=cpr.AID_THRESH_DEFAULT,
+               nolock_blocks=0)
+    aid = dpll_float.Aid(shift=cpr.AID_SHIFT_DEFAULT, thresh=cpr.AID_THRESH_DEFAULT * 2.0 ** -20,
+                         count=cpr.AID_COUNT_DEFAULT)
     out = await run_unit(dut, p, pols, cfg)
     stat = STRUCTS["stat_cpr_t"]
     word = int(dut.stat_o.value)
@@ -154,7 +159,7 @@ async def test_pull_in(dut):
     for pol, (sign, (re, im), (zr, zi)) in enumerate(zip((1, -1), pols, out)):
         freqs = []
         theta = np.angle(re + 1j * im)
-        model = dpll_float.parallel_dpll(theta, p, kp, ki, l=1, ramp_lag=3, freqs_out=freqs)
+        model = dpll_float.parallel_dpll(theta, p, kp, ki, l=1, ramp_lag=3, aid=aid, freqs_out=freqs)
         assert abs(freqs[-1] / (2 * np.pi) - sign * offset) < 0.01 * offset, "float model did not pull in"
         field = (word >> (width - 16 * (2 - pol))) & 0xFFFF
         rtl_freq = (field - (1 << 16) if field >> 15 else field) / 65536
