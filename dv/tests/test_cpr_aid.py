@@ -193,8 +193,7 @@ def transitions_after_lock(locks):
     return sum(a != b for a, b in zip(locks[first:], locks[first + 1:]))
 
 
-def ber_snr(p):
-    return 11.4 if p == 32 else 10.2
+BER_SNR_DB = 11.4  # QPSK at BER 1e-3
 
 
 @cocotb.test()
@@ -214,7 +213,7 @@ async def test_aid_transitions(dut):
     slots = np.flatnonzero(stream.valid)
     for pol, target in enumerate((stream.x, stream.y)):
         stim = cpr_targets.stimulus(60 + pol, blocks * p, setting.baud, offset=0.05)
-        re, im = cpr_targets.fixed(stim.received(ber_snr(p)))
+        re, im = cpr_targets.fixed(stim.received(BER_SNR_DB))
         target[0, slots] = re.reshape(blocks, p)
         target[1, slots] = im.reshape(blocks, p)
     stream.ph0[:] = 0
@@ -229,7 +228,7 @@ async def test_aid_transitions(dut):
         assert unit is not None, f"pol {pol}: no CPR lock within {blocks} blocks"
         assert unit == 0, f"pol {pol}: the aid changed {unit} times after lock"
 
-    long_run = cpr_targets.aid_transitions(setting, 0.05, ber_snr(p), cpr_targets.ACQUIRE + cpr_targets.MEASURE)
+    long_run = cpr_targets.aid_transitions(setting, 0.05, BER_SNR_DB, cpr_targets.ACQUIRE + cpr_targets.MEASURE)
     dut._log.info("model, %s: lock at block %s, aid changes after lock %s", setting.name, *long_run)
     assert long_run[0] is not None, "model: no CPR lock"
     assert long_run[1] == 0, f"model: the aid changed {long_run[1]} times after lock"
