@@ -8,12 +8,11 @@ feature not yet built, with its reason. Tests that fail today are also named in
 Failing tests
 -------------
 
-- ``test_cpr.test_capture`` (``make sim-cpr``),
-  ``test_cpr_targets.test_capture_stated`` and
-  ``test_cpr_targets.test_jitter_stated`` (``make sim-cpr_targets``). The
-  small build at the stated DPLL settings captures 0.025/T and no more, and
-  its jitter penalty exceeds 0.3 dB at every point. The block-recursion pole
-  at -1 described below is the cause. Figures are in ``doc/targets.rst``.
+- ``test_cpr_targets.test_jitter_stated`` (``make sim-cpr_targets``, P = 32).
+  At the stated DPLL settings the loop needs 14.04 dB at 50 MHz of frequency
+  jitter, a penalty of 4.04 dB against the 0.3 dB limit, and does not reach
+  BER 1e-3 at 100 MHz. The block-recursion pole at -1 described below is the
+  cause. Figures are in ``doc/targets.rst``.
 - ``test_tlock.test_relock_odd_parity`` at P = 96 (``make sim-tlock96``).
   The relock at odd EB parity locks again after 17,563 symbols, but the RMS
   timing error after it is 0.0205 UI against the 2% UI target, and the
@@ -41,18 +40,26 @@ Targets and conflicts
   proportional block recursion is e(b+1) = -e(b), a pole at -1 that the weak
   integral path barely damps. No change inside the required structure
   (block-start phase plus Kp times one prefix sum, closed in one clock) moves
-  that pole. Measured on the bit-true model (``make cpr-capture``,
-  ``make cpr-jitter``): capture only to +/-0.025/T against the 0.1/T target,
-  and a jitter penalty of 0.58 dB at Aj = 0 and 1.13 dB at 50 MHz against the
-  0.3 dB limit, with slips from 75 MHz on. At Kp = 2^-5 the penalty stays
-  within 0.1 dB up to 50 MHz and reaches 2.2 dB at 100 MHz. The reset value of
-  ``CPR_CTRL.KP_SHIFT`` is 5 in the small build for this reason.
-- The serial reference loop at Kp = 0.12, Ki = 0.001 itself captures only up
-  to 0.075/T within 16 dB, so the 0.1/T capture target is beyond the reference
-  as well.
+  that pole. With the frequency aid the 0.1/T capture target is met, but the
+  jitter target is not. Measured on the bit-true model (``make cpr-jitter``),
+  the penalty against the serial loop is 0.86 dB at Aj = 0 and 3.86 dB at
+  50 MHz against the 0.3 dB limit, with slips from 75 MHz on. At Kp = 2^-5
+  it is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at 100 MHz. The reset value
+  of ``CPR_CTRL.KP_SHIFT`` is 5 in the small build for this reason.
+- The frequency aid at its reset settings costs sensitivity at lock. Without
+  an offset or jitter the loop needs 10.85 dB at Kp = 2^-4, 10.56 dB at
+  Kp = 2^-5 and 10.95 dB in the large build (``make cpr-capture``), against
+  10.58, 9.89 and 9.84 dB measured before the aid. Near its BER 1e-3 point
+  the gate can switch on again after lock, and the aid then slips the loop.
+  ``make cpr-aid`` compares the reset settings with the aid disabled and with
+  twice the threshold.
+- The serial reference loop at Kp = 0.12, Ki = 0.001 reaches BER 1e-3 at
+  about 10.0 dB up to +/-0.075/T, but at +/-0.1/T it pulls in more slowly
+  than the sweep's 20,000-symbol acquisition, so the jitter penalty is
+  measured against a reference that itself misses the capture target.
 - Large build at the small build's bandwidth (Kp = 2^-6, ``ki_shift`` 8):
-  penalty at most 0.23 dB up to 75 MHz of jitter, slips at 100 MHz, and
-  capture below 0.025/T.
+  capture of +/-0.1/T (not +/-0.125/T), and a jitter penalty of 0.95 dB at
+  Aj = 0, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, with slips at 100 MHz.
 - The timing sweep (``make timing-sweep``) ran its five seeds per point with
   ``TL_CTRL.KI_SHIFT`` 6. The reset value is now 7, at which one seed per
   point was run.

@@ -72,13 +72,13 @@ def fixed(rx):
 
 
 # LOOPS
-def parallel_decisions(setting, rx):
+def parallel_decisions(setting, rx, **overrides):
     """Bit-true svl_cpr DPLL on one polarization, V&V off; returns the rotated symbols."""
     p = setting.p
     re, im = fixed(rx)
     blocks = len(re) // p
     state = cpr.CprPolarization(p)
-    cfg = setting.cfg()
+    cfg = dict(setting.cfg(), **overrides)
     out = np.empty(blocks * p, dtype=complex)
     for b in range(blocks):
         lanes = slice(b * p, (b + 1) * p)
@@ -88,12 +88,12 @@ def parallel_decisions(setting, rx):
     return out
 
 
-def lock_trace(setting, rx):
+def lock_trace(setting, rx, **overrides):
     """CPR lock of one polarization after every block, V&V off."""
     p = setting.p
     re, im = fixed(rx)
     state = cpr.CprPolarization(p)
-    cfg = setting.cfg()
+    cfg = dict(setting.cfg(), **overrides)
     locks = []
     for b in range(len(re) // p):
         lanes = slice(b * p, (b + 1) * p)
@@ -199,15 +199,36 @@ def jitter_sweep(setting, amplitudes_hz, symbols=ACQUIRE + MEASURE):
     return missed
 
 
+AID_VARIANTS = (("reset", {}), ("off", {"aid_en": 0}), ("2x thresh", {"aid_thresh": 2 * cpr.AID_THRESH_DEFAULT}))
+GATE_SNR_DB = 10.0
+
+
+def aid_cost(setting, symbols=ACQUIRE + MEASURE):
+    """SNR at BER 1e-3 without offset and at 50 MHz jitter, and gate changes at 10 dB, per aid variant."""
+    print(f"aid, {setting.name}: SNR (dB) at BER 1e-3, lock changes at {GATE_SNR_DB:g} dB")
+    print("aid        Aj 0  Aj 50 MHz  changes")
+    for label, overrides in AID_VARIANTS:
+        row = []
+        for jitter in (0.0, 50e6):
+            stim = stimulus(1, symbols, setting.baud, jitter_hz=jitter)
+            row.append(snr_at_ber(lambda rx: parallel_decisions(setting, rx, **overrides), stim))
+        stim = stimulus(1, symbols, setting.baud)
+        locks = lock_trace(setting, stim.received(GATE_SNR_DB), **overrides)
+        changes = sum(a != b for a, b in zip(locks, locks[1:]))
+        print(f"{label:<9}  {fmt(row[0]):>5}  {fmt(row[1]):>9}  {changes:>7}")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("sweep", choices=("capture", "jitter"))
+    parser.add_argument("sweep", choices=("capture", "jitter", "aid"))
     parser.add_argument("--setting", choices=sorted(SETTINGS), action="append")
     args = parser.parse_args()
     misses = []
     for key in args.setting or ["stated", "half", "large"]:
         setting = SETTINGS[key]
-        if args.sweep == "capture":
+        if args.sweep == "aid":
+            aid_cost(setting)
+        elif args.sweep == "capture":
             offsets = np.round(np.arange(-0.125, 0.1251, 0.025), 3)
             missed = capture_sweep(setting, offsets)
             if missed:
