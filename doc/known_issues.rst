@@ -43,9 +43,10 @@ Targets and conflicts
   that pole. With the frequency aid the 0.1/T capture target is met, but the
   jitter target is not. Measured on the bit-true model (``make cpr-jitter``),
   the penalty against the serial loop is 0.86 dB at Aj = 0 and 3.86 dB at
-  50 MHz against the 0.3 dB limit, with slips from 75 MHz on. At Kp = 2^-5
-  it is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at 100 MHz. The reset value
-  of ``CPR_CTRL.KP_SHIFT`` is 5 in the small build for this reason.
+  50 MHz against the 0.3 dB limit, and BER 1e-3 is not reached from 75 MHz
+  on. At Kp = 2^-5 it is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at
+  100 MHz. The reset value of ``CPR_CTRL.KP_SHIFT`` is 5 in the small build
+  for this reason.
 - The frequency aid at its reset settings costs sensitivity at lock. Without
   an offset or jitter the loop needs 10.85 dB at Kp = 2^-4, 10.56 dB at
   Kp = 2^-5 and 10.95 dB in the large build (``make cpr-capture``), against
@@ -58,8 +59,9 @@ Targets and conflicts
   than the sweep's 20,000-symbol acquisition, so the jitter penalty is
   measured against a reference that itself misses the capture target.
 - Large build at the small build's bandwidth (Kp = 2^-6, ``ki_shift`` 8):
-  capture of +/-0.1/T (not +/-0.125/T), and a jitter penalty of 0.95 dB at
-  Aj = 0, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, with slips at 100 MHz.
+  capture of +/-0.1/T but not +/-0.125/T, a jitter penalty of 0.95 dB at
+  Aj = 0, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, and no BER 1e-3 at
+  100 MHz.
 - The timing sweep (``make timing-sweep``) ran its five seeds per point with
   ``TL_CTRL.KI_SHIFT`` 6. The reset value is now 7, at which one seed per
   point was run.

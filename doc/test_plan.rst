@@ -437,8 +437,15 @@ time as the simulator reports it, on a loaded machine):
        pilot lock reached)
      - 643 s
    * - ``sim-cpr``, ``sim-cpr96``
-     - 7 of 8 and 8 of 8 pass (``test_capture`` at P = 32 is a known failure)
-     - 23 s, 13 s
+     - 8 of 8 pass each
+     - 137 s, 95 s
+   * - ``sim-cpr_aid``, ``sim-cpr_aid96``
+     - 7 of 7 pass each (impulse, aid gate, rail, relock, no-lock clear and
+       commit during acquisition)
+     - 91 s, 109 s
+   * - ``sim-cpr_qam``, ``sim-cpr_qam96``
+     - 2 of 2 pass each, bit for bit with the model
+     - 21 s, 23 s
    * - ``sim-demap``, ``sim-demap96``
      - 4 of 4 pass each
      - 1 s, 5 s
