@@ -230,7 +230,8 @@ known issues.
        ``make sim-cpr_aid96`` (QPSK at 11.4 dB, gate changes after lock
        counted on the unit and on 120,000 symbols of the model, none
        allowed); ``make cpr-capture`` at the stated gains, at Kp = 2^-5 and
-       in the large build
+       in the large build; ``make cpr-aid`` (gate changes at 10 dB, where the
+       gate still opens again after lock in the small build, listed)
    * - R21
      - Noise above the LOS threshold without a signal for about 1 ms. The aid
        random-walks the frequency over the whole range. A wrapped frequency

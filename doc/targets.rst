@@ -13,25 +13,27 @@ We measure the parallel DPLL on the bit-true model of ``svl_cpr``
 (``dv/model/cpr.py``) and the serial DPLL of the reference paper (Section 2.2
 of "A Novel Low-Latency Parallel Architecture for Digital PLL with Application
 to Ultra-High Speed Carrier Recovery Systems") at Kp = 0.12 and Ki = 0.001 in
-floating point, on the same symbols and noise. The sweeps run on the model
-because a point takes tens of thousands of blocks. ``test_model_at_sweep_points``
-(``make sim-cpr_targets`` and ``make sim-cpr_targets96``) drives the unit with
-the sweeps' own stimulus at three points per build, including the 0.1/T
-capture point and the 100 MHz jitter point, and every output symbol and
-equalizer error equals the model's.
+floating point, on the same symbols and noise. The serial loop rotates symbol
+n by psi(n-1), the phase its error is measured against. The sweeps run on the
+model because a point takes tens of thousands of blocks.
+``test_model_at_sweep_points`` (``make sim-cpr_targets`` and
+``make sim-cpr_targets96``) drives the unit with the sweeps' own stimulus at
+three points per build, including the 0.1/T capture point and the 100 MHz
+jitter point, and every output symbol and equalizer error equals the model's.
 
 The stimulus is QPSK of unit power with complex Gaussian noise at
 SNR = 2/sigma^2 for symbols of energy 2 (Es/N0), quantized to the unit's
 12-bit input at +/-512 per component. V&V and the frequency estimator are off
-and l = 1. A point runs 120,000 symbols, and bit errors are counted over the
-last 100,000 after a 20,000-symbol acquisition, with the one quadrant that
-fits the whole window best. A cycle slip therefore counts as errors. The SNR
-at BER 1e-3 is found by stepping the SNR from 9 dB in steps of 0.5 dB (2 dB
-while the BER is above 2e-2) and interpolating log BER between the two points
-around 1e-3. Offsets run from -0.125/T to +0.125/T in steps of 0.025/T, and
-the frequency jitter is a sinusoid at fj = 1 MHz with peak Aj from 0 to
-100 MHz in steps of 25 MHz. An offset counts as
-captured when BER 1e-3 is reached at 16 dB or below.
+and l = 1. The frequency aid runs at its reset settings (``aid_shift`` 3,
+``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 4096). A point runs
+120,000 symbols, and bit errors are counted over the last 100,000 after a
+20,000-symbol acquisition, with the one quadrant that fits the whole window
+best. A cycle slip therefore counts as errors. The SNR at BER 1e-3 is found by
+stepping the SNR from 9 dB in steps of 0.5 dB (2 dB while the BER is above
+2e-2) and interpolating log BER between the two points around 1e-3. Offsets
+run from -0.125/T to +0.125/T in steps of 0.025/T, and the frequency jitter is
+a sinusoid at fj = 1 MHz with peak Aj from 0 to 100 MHz in steps of 25 MHz.
+An offset counts as captured when BER 1e-3 is reached at 16 dB or below.
 
 .. list-table:: Settings
    :header-rows: 1
@@ -62,8 +64,8 @@ symbol rate Kp falls by three and the per-symbol integral gain by nine, and
 the nearest powers of two are Kp = 2^-6 and ``ki_shift`` = 8 (the integral
 path divides the block sum by 2^7 at P = 96). ``make dpll-float`` gives the
 small build's responses: 187 MHz with 15.9 dB of peaking at Kp = 2^-4 and
-101 MHz with 0.73 dB at Kp = 2^-5. No make target reports the large build's
-response.
+101 MHz with 0.73 dB at Kp = 2^-5. With the aid off after lock these are the
+loop's responses. No make target reports the large build's response.
 
 .. list-table:: Capture, SNR (dB) at BER 1e-3, ``make cpr-capture``
    :header-rows: 1
@@ -74,58 +76,58 @@ response.
      - large, Kp 2^-6, Ki 2^-8
      - serial loop
    * - -0.125
-     - not reached
-     - not reached
+     - 10.90
+     - 10.60
      - not reached
      - not reached
    * - -0.100
-     - not reached
-     - not reached
-     - not reached
+     - 10.92
+     - 10.62
+     - 10.54
      - not reached
    * - -0.075
-     - not reached
-     - not reached
-     - not reached
-     - 15.52
-   * - -0.050
-     - not reached
-     - not reached
-     - not reached
-     - 12.19
-   * - -0.025
-     - 11.76
-     - 13.64
-     - not reached
-     - 10.26
-   * - -0.000
+     - 10.86
      - 10.58
-     - 9.89
-     - 9.84
+     - 10.73
+     - 10.00
+   * - -0.050
+     - 10.86
+     - 10.56
+     - 10.50
+     - 10.00
+   * - -0.025
+     - 10.90
+     - 10.56
+     - 10.62
+     - 10.04
+   * - 0.000
+     - 10.85
+     - 10.56
+     - 10.95
      - 10.00
    * - +0.025
-     - 11.70
-     - 13.59
-     - not reached
-     - 10.20
+     - 11.34
+     - 10.60
+     - 9.86
+     - 9.92
    * - +0.050
-     - not reached
-     - not reached
-     - not reached
-     - 12.21
+     - 10.88
+     - 10.65
+     - 10.61
+     - 10.02
    * - +0.075
-     - not reached
-     - not reached
-     - not reached
-     - 15.64
+     - 10.90
+     - 10.56
+     - 10.43
+     - 10.02
    * - +0.100
-     - not reached
-     - not reached
-     - not reached
+     - 10.88
+     - 10.95
+     - 10.52
      - not reached
    * - +0.125
      - not reached
-     - not reached
+     - 15.51
      - not reached
      - not reached
 
@@ -137,57 +139,156 @@ response.
      - small, Kp 2^-5, Ki 2^-7
      - large, Kp 2^-6, Ki 2^-8
    * - 0
-     - 10.58 (0.58)
-     - 9.89 (-0.11)
-     - 9.84 (-0.16)
+     - 10.85 (0.86)
+     - 10.56 (0.57)
+     - 10.95 (0.95)
    * - 25
-     - 10.55 (0.51)
-     - 9.93 (-0.11)
-     - 9.86 (-0.07)
+     - 10.87 (0.84)
+     - 10.58 (0.54)
+     - 9.87 (-0.06)
    * - 50
-     - 11.23 (1.13)
-     - 10.19 (0.10)
-     - 10.11 (0.16)
+     - 13.95 (3.86)
+     - 10.70 (0.61)
+     - 10.57 (0.62)
    * - 75
      - not reached
-     - 10.71 (0.71)
-     - 10.15 (0.23)
+     - 10.76 (0.76)
+     - 12.18 (2.26)
    * - 100
      - not reached
-     - 12.15 (2.21)
+     - 12.33 (2.39)
      - not reached
-
 
 In the jitter table each entry is the SNR at BER 1e-3 of the parallel loop
 and, in brackets, its penalty against the serial loop on the same stimulus.
-The serial loop needs 9.9 to 10.1 dB at every jitter point, close to the
-9.8 dB of coherent QPSK. "Not reached" means that the BER stayed above 1e-3
-up to 16 dB.
+"Not reached" means that the BER stayed above 1e-3 up to 16 dB.
 
 Results against the targets:
 
-- Capture up to 0.1/T at the stated settings is missed. The small build at
-  Kp = 2^-4 captures 0.025/T and no more, and needs 0.58 dB more than the
-  serial loop even without an offset. The pole at -1 of the block recursion
-  (P*Kp = 2, see the known issues) causes this, and the
-  small-signal response shows 20 dB of peaking. At Kp = 2^-5 the loop is
-  0.1 dB better than the serial loop without an offset but still captures
-  only 0.025/T. The serial loop itself captures up to 0.075/T within 16 dB.
-  The CPR specification gives the loop's pull-in range at Kp = 2^-5 as about
-  0.03 cycles per symbol, which agrees.
-- The jitter penalty at the stated settings is 0.58 dB at Aj = 0 and the loop
-  slips from 75 MHz on, so the 0.3 dB limit is missed at every point. At
-  Kp = 2^-5 the penalty is within 0.3 dB up to 50 MHz and reaches 2.2 dB at
+- Capture up to 0.1/T at the stated settings is reached. The small build at
+  Kp = 2^-4 reaches BER 1e-3 at 10.85 to 10.92 dB for every offset from
+  -0.125/T to +0.1/T, except +0.025/T at 11.34 dB, where the run holds a slip.
+  +0.125/T is not reached and -0.125/T is, since exactly 1/(8T) is ambiguous
+  for QPSK. At Kp = 2^-5 every offset is captured, at 10.56 to 10.95 dB up to
+  +/-0.1/T. The large build captures +/-0.1/T at 9.86 to 10.95 dB and misses
+  +/-0.125/T. The serial loop reaches BER 1e-3 at about 10.0 dB up to
+  +/-0.075/T, and at +/-0.1/T it pulls in more slowly than the
+  20,000-symbol acquisition allows.
+- The aid costs sensitivity at lock. Without an offset or jitter the small
+  build needs 10.85 dB at Kp = 2^-4 and 10.56 dB at Kp = 2^-5, against
+  10.58 dB and 9.89 dB in the previous sweep, which ran without the aid, and
+  the large build needs 10.95 dB against 9.84 dB. The table below compares
+  the reset settings with the aid disabled. In the small build the gate
+  switches on again after lock near 10 dB, and the aid then slips the loop.
+  In the large build the gate changed only once at 10 dB, and the cost was
+  not traced further. With ``aid_thresh`` doubled to 2098 every setting
+  needs the SNR of the loop without the aid, within 0.02 dB.
+- The jitter penalty at the stated settings is 0.86 dB at Aj = 0 and
+  3.86 dB at 50 MHz, and BER 1e-3 is not reached from 75 MHz on, so the
+  0.3 dB limit is missed at every point. At 50 MHz this is worse than the
+  1.13 dB of the previous sweep, and the aid is not the cause, because the
+  loop needs as much with the aid disabled. The quarter-turn count, which
+  the unit no longer has, is the other change to the loop since that sweep.
+  At Kp = 2^-5 the penalty is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at
   100 MHz.
-- The large build, at the small build's bandwidth, stays within 0.3 dB up to
-  75 MHz (0.23 dB) and slips at 100 MHz. Its capture range at 30.72 GBd is
-  below 0.025/T (770 MHz).
+- The large build, at the small build's bandwidth, has a penalty of -0.06 dB
+  at 25 MHz, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, and it does not reach
+  BER 1e-3 at 100 MHz.
+
+.. list-table:: Aid settings, SNR (dB) at BER 1e-3 at Aj = 0 and 50 MHz, and gate changes in 3,750 blocks (1,250 at P = 96) at 10 dB, ``make cpr-aid``
+   :header-rows: 1
+
+   * - setting
+     - aid
+     - Aj = 0
+     - Aj = 50 MHz
+     - gate changes
+   * - small, Kp 2^-4, Ki 2^-7
+     - reset
+     - 10.85
+     - 13.95
+     - 3
+   * - small, Kp 2^-4, Ki 2^-7
+     - disabled
+     - 10.51
+     - 14.10
+     - 3
+   * - small, Kp 2^-4, Ki 2^-7
+     - ``aid_thresh`` 2098
+     - 10.53
+     - 14.10
+     - 1
+   * - small, Kp 2^-5, Ki 2^-7
+     - reset
+     - 10.56
+     - 10.70
+     - 3
+   * - small, Kp 2^-5, Ki 2^-7
+     - disabled
+     - 9.89
+     - 10.21
+     - 3
+   * - small, Kp 2^-5, Ki 2^-7
+     - ``aid_thresh`` 2098
+     - 9.89
+     - 10.21
+     - 1
+   * - large, Kp 2^-6, Ki 2^-8
+     - reset
+     - 10.95
+     - 10.57
+     - 1
+   * - large, Kp 2^-6, Ki 2^-8
+     - disabled
+     - 9.84
+     - 10.13
+     - 1
+   * - large, Kp 2^-6, Ki 2^-8
+     - ``aid_thresh`` 2098
+     - 9.84
+     - 10.13
+     - 1
+
+The gate runs with the aid disabled as well, so its changes are counted in
+every row. The runs use the capture sweep's seed and length.
+
+The aid must switch off once after lock and stay off. ``test_aid_transitions``
+(``make sim-cpr_aid`` and ``make sim-cpr_aid96``) runs QPSK at 0.05/T and
+11.4 dB at the stated gains (Kp = 2^-6, ``ki_shift`` 8 in the large build) and
+counts the changes of the lock bit after the first lock, on the unit bit for
+bit with the model and then on 120,000 symbols of the model alone.
+
+.. list-table:: Aid gate after lock at 11.4 dB, ``make sim-cpr_aid`` and ``make sim-cpr_aid96``
+   :header-rows: 1
+
+   * - build
+     - unit, blocks
+     - unit, changes after lock
+     - model, blocks
+     - model, first lock
+     - model, changes after lock
+   * - small, Kp 2^-4, Ki 2^-7
+     - 400
+     - 0 and 0
+     - 3,750
+     - block 62
+     - 0
+   * - large, Kp 2^-6, Ki 2^-8
+     - 160
+     - 0 and 0
+     - 1,250
+     - block 72
+     - 0
+
+The unit figures are for the X and Y polarizations, and every unit block
+equals the model's.
 
 ``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
 jitter at 50 and 100 MHz for the stated settings on 60,000 symbols a point.
-Both tests fail on the pole described above and are listed as known failures
-(``test_cpr_targets.test_capture_stated`` and
-``test_cpr_targets.test_jitter_stated``).
+``test_cpr_targets.test_capture_stated`` passes (10.90, 10.91 and 10.88 dB).
+``test_cpr_targets.test_jitter_stated`` fails with 14.04 dB at 50 MHz, a
+penalty of 4.04 dB, and no BER 1e-3 at 100 MHz. It is listed as a known
+failure.
 
 Timing recovery
 ---------------

@@ -90,12 +90,12 @@ class Stream:
             })
         return out
 
-    def expected(self, include_last=False):
+    def expected(self, include_last=False, model=None):
         """Model results per valid block: (cycle, out, err, phase).
 
         The last block has no lookahead, so it is left out unless V&V is off.
         """
-        model = cpr.CprModel(self.p)
+        model = cpr.CprModel(self.p) if model is None else model
         slots = np.flatnonzero(self.valid)
         results = []
         working = None

@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 
 from model import chain, cpr, cpr_targets
-from tb.bus import pkg_structs, unpack_cplx, unpack_struct
-from test_cpr import ERR_DD, LAT, SYM_W, Stream, build_p, cfg, compare, run_stream
+from tb.bus import pkg_structs, unpack_struct
+from test_cpr import ERR_DD, LAT, Stream, build_p, cfg, compare, run_stream
 
 STRUCTS = pkg_structs()
 
@@ -71,13 +71,7 @@ class Recorder(cpr.CprModel):
 
 
 def model_trace(stream, include_last=True):
-    saved = cpr.CprModel
-    cpr.CprModel = Recorder
-    try:
-        results, model = stream.expected(include_last)
-    finally:
-        cpr.CprModel = saved
-    return results, model
+    return stream.expected(include_last, Recorder(stream.p))
 
 
 async def run_and_check(dut, stream, include_last=True):
