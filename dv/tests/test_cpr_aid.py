@@ -214,8 +214,7 @@ async def test_aid_transitions(dut):
     stream.dw[:] = 0
     stream.mode[stream.valid] = ERR_DD
     stream.set_cfg(0, **aid_cfg(setting))
-    records, _, model = await run_and_check(dut, stream)
-    history = model.history
+    records, _, _ = await run_and_check(dut, stream)
     for pol in range(2):
         unit = transitions_after_lock(bool(v[pol]) for v in stat_trace(records, "lock"))
         dut._log.info("pol %d: unit %d blocks, aid changes after lock %s", pol, blocks, unit)
@@ -247,7 +246,7 @@ def block_of(stream, cycle):
 
 @cocotb.test()
 async def test_relock_during_acquisition(dut):
-    """restart_i while the aid pulls in clears the frequency and the lock and re-arms the aid."""
+    """restart_i while the aid pulls in clears the frequency and re-arms the aid."""
     p = build_p(dut)
     setting = stated(p)
     stream = acquisition_stream(p, 90, 141)
@@ -330,7 +329,11 @@ async def test_frequency_rail(dut):
 
 @cocotb.test()
 async def test_epoch_during_acquisition(dut):
-    """A commit while the aid pulls in keeps or clears the aid and the frequency as specified."""
+    """A commit while the aid pulls in keeps the frequency and the gate, and its own gain applies at once.
+
+    The new epoch changes Kp and the aid gain. The frequency must carry on from the old epoch's value
+    and the gate must stay on, as the commit touches no state.
+    """
     p = build_p(dut)
     setting = stated(p)
     stream = acquisition_stream(p, 90, 161)
@@ -341,4 +344,7 @@ async def test_epoch_during_acquisition(dut):
     history = model.history
     b = block_of(stream, cut)
     dut._log.info("commit at block %d: model state before %s, after %s", b, history[b], history[b + 1])
-    assert any(history[b]["aid"]), f"the commit should land in acquisition, model state {history[b]}"
+    assert all(history[b]["aid"]) and all(history[b]["freq"]), \
+        f"the commit should land in acquisition, model state {history[b]}"
+    assert all(history[b + 1]["aid"]) and all(history[b + 1]["freq"]), \
+        f"the first block of the new epoch cleared state: {history[b + 1]}"
