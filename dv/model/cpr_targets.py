@@ -29,7 +29,9 @@ class Setting:
     l2: int = 0
 
     def cfg(self):
-        return dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=self.kp_shift, ki_shift=self.ki_shift, l2=self.l2)
+        return dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=self.kp_shift, ki_shift=self.ki_shift, l2=self.l2,
+                    aid_en=1, aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
+                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT)
 
 
 # Small build at the stated gains and at Kp = 2^-5. The large build keeps the small build's
@@ -70,13 +72,13 @@ def fixed(rx):
 
 
 # LOOPS
-def parallel_decisions(setting, rx):
+def parallel_decisions(setting, rx, **overrides):
     """Bit-true svl_cpr DPLL on one polarization, V&V off; returns the rotated symbols."""
     p = setting.p
     re, im = fixed(rx)
     blocks = len(re) // p
     state = cpr.CprPolarization(p)
-    cfg = setting.cfg()
+    cfg = dict(setting.cfg(), **overrides)
     out = np.empty(blocks * p, dtype=complex)
     for b in range(blocks):
         lanes = slice(b * p, (b + 1) * p)
@@ -86,9 +88,34 @@ def parallel_decisions(setting, rx):
     return out
 
 
+def lock_trace(setting, rx, **overrides):
+    """CPR lock of one polarization after every block, V&V off."""
+    p = setting.p
+    re, im = fixed(rx)
+    state = cpr.CprPolarization(p)
+    cfg = dict(setting.cfg(), **overrides)
+    locks = []
+    for b in range(len(re) // p):
+        lanes = slice(b * p, (b + 1) * p)
+        state.block(re[lanes], im[lanes], re[lanes], im[lanes], cfg)
+        locks.append(bool(state.lock))
+    return locks
+
+
+def aid_transitions(setting, offset, snr_db, symbols, seed=1):
+    """First block with CPR lock and the number of lock changes after it (None, None without lock)."""
+    stim = stimulus(seed, symbols, setting.baud, offset=offset)
+    locks = lock_trace(setting, stim.received(snr_db))
+    if True not in locks:
+        return None, None
+    first = locks.index(True)
+    return first, sum(a != b for a, b in zip(locks[first:], locks[first + 1:]))
+
+
 def serial_decisions(rx, kp=SERIAL_KP, ki=SERIAL_KI):
+    """Symbol n is rotated by psi(n-1), the phase its error was measured against."""
     psi = cpr.serial_dpll(np.angle(rx), kp, ki)
-    return rx * np.exp(-1j * psi)
+    return rx * np.exp(-1j * np.concatenate(([0.0], psi[:-1])))
 
 
 def bit_errors(z, bits, start=ACQUIRE):
@@ -172,15 +199,36 @@ def jitter_sweep(setting, amplitudes_hz, symbols=ACQUIRE + MEASURE):
     return missed
 
 
+AID_VARIANTS = (("reset", {}), ("off", {"aid_en": 0}), ("2x thresh", {"aid_thresh": 2 * cpr.AID_THRESH_DEFAULT}))
+GATE_SNR_DB = 10.0
+
+
+def aid_cost(setting, symbols=ACQUIRE + MEASURE):
+    """SNR at BER 1e-3 without offset and at 50 MHz jitter, and gate changes at 10 dB, per aid variant."""
+    print(f"aid, {setting.name}: SNR (dB) at BER 1e-3, lock changes at {GATE_SNR_DB:g} dB")
+    print("aid        Aj 0  Aj 50 MHz  changes")
+    for label, overrides in AID_VARIANTS:
+        row = []
+        for jitter in (0.0, 50e6):
+            stim = stimulus(1, symbols, setting.baud, jitter_hz=jitter)
+            row.append(snr_at_ber(lambda rx: parallel_decisions(setting, rx, **overrides), stim))
+        stim = stimulus(1, symbols, setting.baud)
+        locks = lock_trace(setting, stim.received(GATE_SNR_DB), **overrides)
+        changes = sum(a != b for a, b in zip(locks, locks[1:]))
+        print(f"{label:<9}  {fmt(row[0]):>5}  {fmt(row[1]):>9}  {changes:>7}")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("sweep", choices=("capture", "jitter"))
+    parser.add_argument("sweep", choices=("capture", "jitter", "aid"))
     parser.add_argument("--setting", choices=sorted(SETTINGS), action="append")
     args = parser.parse_args()
     misses = []
     for key in args.setting or ["stated", "half", "large"]:
         setting = SETTINGS[key]
-        if args.sweep == "capture":
+        if args.sweep == "aid":
+            aid_cost(setting)
+        elif args.sweep == "capture":
             offsets = np.round(np.arange(-0.125, 0.1251, 0.025), 3)
             missed = capture_sweep(setting, offsets)
             if missed:
