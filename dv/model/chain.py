@@ -158,11 +158,16 @@ class ChainModel:
             trace["cd"] = cd
         group = TimingGroup(p)
         eb = []
+        tl_lock = np.zeros(cycles, dtype=bool)
+        tl_metric = np.zeros(cycles, dtype=np.int64)
         for c in range(cycles):
             bus = np.stack([cd["x"][c].real, cd["x"][c].imag, cd["y"][c].real, cd["y"][c].imag]).astype(np.int64)
-            _, _, out = group.step(bus, bool(cd["valid"][c]), int(cd["epoch"][c]), bool(self.loop_restart[c]),
-                                   cfgs[c]["tl"])
+            loop, _, out = group.step(bus, bool(cd["valid"][c]), int(cd["epoch"][c]), bool(self.loop_restart[c]),
+                                      cfgs[c]["tl"])
+            tl_lock[c], tl_metric[c] = loop["lock"], loop["lock_metric"]
             eb.append(out)
+        if trace is not None:
+            trace["tl"] = {"lock": tl_lock, "metric": tl_metric}
         return eb
 
     def run(self, lanes, epoch, cfgs, restart=None, eb=None, coef=None, trace=None):
@@ -290,8 +295,7 @@ def config_from_word(word, structs=None):
         "mod": top["mod"],
         "fe": FeConfig(deskew, fe["dc_en"], fe["dc_shift"], fe["agc_en"], fe["agc_target"], fe["agc_shift"]),
         "cd": unit["cd"],
-        "tl": TloopConfig(unit["tl"]["acq_en"], unit["tl"]["acq_log2"], unit["tl"]["kp_shift"],
-                          unit["tl"]["ki_shift"]),
+        "tl": TloopConfig(**unit["tl"]),
         "eq": unit["eq"], "foe": unit["foe"], "cpr": unit["cpr"], "pilot": unit["pilot"],
         "demap": unit["demap"],
     }
