@@ -176,6 +176,28 @@ def bit_true_ber(s):
     return count_errors(beats, chan_out, s, 2 if s.mod == "qpsk" else 4)
 
 
+ACQ_BER_LIMIT = 1e-2  # above this a run that keeps pilot lock has locked onto the wrong signal
+
+
+def acquisition(s):
+    """Timing and pilot lock cycles and the measured part's bit errors of one run of the bit-true chain.
+
+    A run acquires when both pilot searches are locked from acq_blocks + settle to the end, both
+    outputs align with their own transmitted polarization and the BER stays below ACQ_BER_LIMIT.
+    """
+    chan_out, beats, trace = run_bit_true(s)
+    p = s.p
+    tl = np.flatnonzero(trace["tl"]["lock"])
+    lock = np.array([(b["tuser"] >> (2 * p + 2)) & 3 == 3 for b in beats], dtype=bool)
+    dropped = np.flatnonzero(~lock)
+    held = dropped[-1] + 1 if dropped.size else 0
+    pilot = beats[held]["cycle"] if held < len(beats) else None
+    counted = count_errors(beats, chan_out, s, 2 if s.mod == "qpsk" else 4)
+    acquired = counted is not None and counted[0] <= ACQ_BER_LIMIT * counted[1]
+    return {"acquired": acquired, "tl_lock": int(tl[0]) if tl.size else None, "pilot_lock": pilot,
+            "errors": counted, "restarts": int(trace["tl"].get("restarts", 0))}
+
+
 def bit_true_snr(s):
     """Decision SNR of the pilot-unit output in the measured part, both polarizations."""
     _, beats, trace = run_bit_true(s)
@@ -216,17 +238,41 @@ def snr_at(points, target=1e-3):
 
 
 def sweep(s, snrs, seeds, runner):
-    points = []
+    """BER points over the seeds; a seed that does not lock or align is left out and listed."""
+    points, lost = [], []
     for snr in snrs:
         errors, bits = 0, 0
         for seed in seeds:
             got = runner(replace(s, snr_db=snr, seed=seed))
             if got is None:
-                raise RuntimeError(f"no lock or alignment at {snr} dB, seed {seed}")
+                lost.append((snr, seed))
+                print(f"  {snr:5.2f} dB seed {seed}: no lock or alignment", flush=True)
+                continue
             errors, bits = errors + got[0], bits + got[1]
         points.append((snr, (errors, bits)))
         print(f"  {snr:5.2f} dB  {errors:6d} errors in {bits:8d} bits  BER {errors / max(bits, 1):.3e}", flush=True)
-    return points
+    return points, lost
+
+
+def acquisition_sweep(s, snrs, seeds, target):
+    """Every seed from reset at each SNR; the lowest SNR at which all of them acquire."""
+    lowest = None
+    for snr in snrs:
+        good = 0
+        for seed in seeds:
+            got = acquisition(replace(s, snr_db=snr, acq_snr_db=None, seed=seed))
+            errors = got["errors"]
+            ber = f"{errors[0] / errors[1]:.2e}" if errors else "-"
+            print(f"  {snr:5.2f} dB seed {seed}: {'acquired' if got['acquired'] else 'FAILED  '}  timing lock "
+                  f"{got['tl_lock']}, pilot lock held from {got['pilot_lock']}, restarts {got['restarts']}, "
+                  f"BER {ber}", flush=True)
+            good += got["acquired"]
+        print(f"  {snr:5.2f} dB: {good} of {len(seeds)} seeds acquired", flush=True)
+        if good == len(seeds) and lowest is None:
+            lowest = snr
+    print(f"lowest SNR at which every seed acquired: {lowest}")
+    if lowest is None or lowest > target:
+        raise SystemExit(f"not every seed acquired at {target} dB")
 
 
 def main():
@@ -237,14 +283,21 @@ def main():
     parser.add_argument("--seeds", type=int, default=2)
     parser.add_argument("--snr", type=float, nargs="+", required=True)
     parser.add_argument("--twin-snr", type=float, nargs="+", help="SNR points of the float twin, if not --snr")
+    parser.add_argument("--acq-snr", type=float, help="SNR of the first acq_blocks clocks (default: the point's own)")
     parser.add_argument("--limit", type=float, help="penalty limit in dB (required for the BER sweep)")
     parser.add_argument("--decision", action="store_true", help="decision SNR of both chains at each SNR")
+    parser.add_argument("--acquire", type=float, metavar="TARGET",
+                        help="acquisition from reset at each SNR alone; fail unless every seed acquires at TARGET")
     args = parser.parse_args()
     s = Setting(p=args.p, mod=args.mod, blocks=args.blocks)
     if args.mod != "qpsk":
         s = qam16_setting(s)
     seeds = range(1, args.seeds + 1)
     start = time.time()
+    if args.acquire is not None:
+        acquisition_sweep(s, sorted(args.snr), seeds, args.acquire)
+        print(f"({time.time() - start:.0f} s)")
+        return
     if args.decision:
         worst = 0.0
         for snr in args.snr:
@@ -260,16 +313,24 @@ def main():
         return
     if args.limit is None:
         raise SystemExit("--limit is required for the BER sweep")
-    print("floating-point twin")
-    twin = snr_at(sweep(s, args.twin_snr or args.snr, seeds, float_ber))
-    print("bit-true chain model")
-    chain = snr_at(sweep(s, args.snr, seeds, bit_true_ber))
+    s = replace(s, acq_snr_db=args.acq_snr)
+    acq = "the point's own SNR" if s.acq_snr_db is None else f"{s.acq_snr_db} dB"
+    print(f"floating-point twin, acquisition at {acq}")
+    points, twin_lost = sweep(s, args.twin_snr or args.snr, seeds, float_ber)
+    twin = snr_at(points)
+    print(f"bit-true chain model, acquisition at {acq}")
+    points, lost = sweep(s, args.snr, seeds, bit_true_ber)
+    chain = snr_at(points)
     print(f"SNR at BER 1e-3: twin {twin}, bit-true {chain} ({time.time() - start:.0f} s)")
+    if lost or twin_lost:
+        print(f"left out for no lock or alignment (dB, seed): bit-true {lost}, twin {twin_lost}")
     if twin is None or chain is None:
         raise SystemExit("BER 1e-3 not bracketed by the sweep")
     print(f"penalty {chain - twin:.2f} dB, limit {args.limit} dB")
     if chain - twin > args.limit:
         raise SystemExit("penalty above the limit")
+    if lost or twin_lost:
+        raise SystemExit("some seeds did not lock")
 
 
 if __name__ == "__main__":
