@@ -1,0 +1,47 @@
+import cocotb
+
+from chan import channel
+from tb import ber
+from tb.scenario import program
+from test_top_bittrue import compare, rtl_beats, save_record, start_recorded, stop_recording
+
+QPSK_OPERATING_DB = 11.4  # SNR of BER 1e-3
+OPERATING_RECORD = 4200  # cycles recorded after reset
+OPERATING_MEASURE = 3300  # first cycle of the measured part
+
+
+async def operating_seed(dut, seed):
+    """QPSK at its BER 1e-3 SNR from reset, with the BER setting's impairments, against the chain model."""
+    log = dut._log
+    s = ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed, blocks=OPERATING_RECORD + 200,
+                    acq_blocks=OPERATING_MEASURE - ber.Setting.settle)
+    env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
+    await env.clocks(OPERATING_RECORD)
+    await stop_recording(dut, rec)
+    log.info("seed %d: recorded %d cycles, saved to %s", seed, len(rec), save_record(rec))
+
+    front, back, got, want = compare(rec, env.p, log)
+    assert got > 0, "no beat on the output"
+    assert front is None, f"front half parts at {front[0]}, cycle {front[1]}: {front[2]}"
+    assert back is None, f"back half parts at {back[0]}: {back[1]}"
+    assert got == want, f"{got} beats from the RTL, {want} from the model"
+
+    # acquisition, judged on the RTL output as the model sweep judges its own
+    chan_out = channel.run(ber.channel_config(s), s.blocks, seed=s.seed)
+    beats = [{"cycle": c, "tdata": d, "tuser": u} for c, d, u in rtl_beats(rec)]
+    counted = ber.count_errors(beats, chan_out, s, 2)
+    assert counted is not None, f"seed {seed}: pilot lock or alignment missing after cycle {OPERATING_MEASURE}"
+    errors, bits = counted
+    log.info("seed %d: %d errors in %d bits (%.2e) from cycle %d", seed, errors, bits, errors / bits,
+             OPERATING_MEASURE)
+    assert errors <= ber.ACQ_BER_LIMIT * bits, f"seed {seed}: BER {errors / bits:.2e} after acquisition"
+
+
+@cocotb.test()
+async def test_top_acq_operating_seed1(dut):
+    await operating_seed(dut, 1)
+
+
+@cocotb.test()
+async def test_top_acq_operating_seed2(dut):
+    await operating_seed(dut, 2)
