@@ -160,14 +160,19 @@ class ChainModel:
         eb = []
         tl_lock = np.zeros(cycles, dtype=bool)
         tl_metric = np.zeros(cycles, dtype=np.int64)
+        timeout = np.zeros(cycles, dtype=bool)
         for c in range(cycles):
             bus = np.stack([cd["x"][c].real, cd["x"][c].imag, cd["y"][c].real, cd["y"][c].imag]).astype(np.int64)
             loop, _, out = group.step(bus, bool(cd["valid"][c]), int(cd["epoch"][c]), bool(self.loop_restart[c]),
                                       cfgs[c]["tl"])
-            tl_lock[c], tl_metric[c] = loop["lock"], loop["lock_metric"]
+            tl_lock[c], tl_metric[c], timeout[c] = loop["lock"], loop["lock_metric"], loop["acq_restart"]
             eb.append(out)
+
+        # the acquisition time-out restarts the units behind the EB in the cycle of its pulse, as a relock does
+        self.back_restart = self.loop_restart | timeout
         if trace is not None:
-            trace["tl"] = {"lock": tl_lock, "metric": tl_metric}
+            trace["tl"] = {"lock": tl_lock, "metric": tl_metric, "acq_restart": timeout,
+                           "restarts": int(timeout.sum())}
         return eb
 
     def run(self, lanes, epoch, cfgs, restart=None, eb=None, coef=None, trace=None):
@@ -181,7 +186,7 @@ class ChainModel:
         restart = np.zeros(cycles, dtype=bool) if restart is None else np.asarray(restart, dtype=bool)
         if eb is None:
             eb = self.front(lanes, epoch, cfgs, restart, coef, trace)
-            restart = self.loop_restart
+            restart = self.back_restart
         lp = lat_pilot(p)
         eq_model, foe_model, cpr_model = eq.EqModel(p), foe.FoeModel(p), cpr.CprModel(p)
         pilot_model, demap_model = pilot.PilotModel(p), demap.DemapModel(p)

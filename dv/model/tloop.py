@@ -7,6 +7,7 @@ HOLD = 16  # cycles after the pulse before EB blocks are used
 DELTA_MAX = 1 << 16
 INT_MAX = 1 << 24
 METRIC_MAX = 65535
+TIMEOUT_MAX = 65535
 CENT_SKIP = 1024  # centroid pulses after lock rises that are not used
 CENT_LEAK = 9  # the centroid integrator loses A >> 9 on every pulse while enabled
 FREQ_LEAD = 1  # stat_o.freq shows an update one cycle before nco_delta_o does
@@ -177,6 +178,11 @@ class Tloop:
         self.history = (np.zeros(2, dtype=complex), np.zeros(2, dtype=complex))
         self.acq_cfg = None  # (epoch, cfg)
         self.loop_cfg = None
+
+        # acquisition time-out, armed by reset and by every restart
+        self.timeout_count = 0
+        self.timeout_armed = True
+        self.timeout_pulse = None  # cycle of the next acq_restart pulse
         self.restart_state()
 
     def restart_state(self):
@@ -227,7 +233,8 @@ class Tloop:
         if self.load:
             self.acq_done = True
         return {"delta": self.delta, "load": self.load, "phase": self.phase if self.load else None,
-                "freq": self.freq, "acq_done": self.acq_done, "lock": self.lock, "lock_metric": self.metric}
+                "freq": self.freq, "acq_done": self.acq_done, "lock": self.lock, "lock_metric": self.metric,
+                "acq_restart": self.timeout_pulse == self.cycle}
 
     def step(self, cd_x, cd_y, cd_valid, cd_epoch, eb_x, eb_y, eb_valid, eb_epoch, parity,
              restart, cfg, centroid=0, centroid_valid=False):
@@ -248,6 +255,17 @@ class Tloop:
                 self.mode = WAIT
                 self.track_from = c + HOLD
                 self.pulse = None
+
+        # The time-out pulse restarts the loop exactly as restart does in the same cycle
+        if self.timeout_pulse == c:
+            self.timeout_pulse = None
+            restart = True
+        if restart:
+            self.timeout_count = 0
+            self.timeout_armed = True
+        elif self.lock:
+            self.timeout_count = 0
+            self.timeout_armed = False
 
         if restart:
             bias = int(sat(self.cent_acc >> gains_then.cent_shift, detector_width(self.p)))
@@ -312,6 +330,13 @@ class Tloop:
                     self.mode = SOLVE
                     self.pulse = (c + self.to_pulse, 0)
             self.count += 1
+
+            # TIME-OUT
+            if self.timeout_armed:
+                self.timeout_count = min(self.timeout_count + 1, TIMEOUT_MAX)
+                if acq.acq_timeout and self.timeout_count >= acq.acq_timeout:
+                    self.timeout_count = 0
+                    self.timeout_pulse = c + 1
 
         # GARDNER LOOP ON THE EB STREAM
         if eb_valid:

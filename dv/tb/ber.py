@@ -7,7 +7,7 @@ import numpy as np
 from chan import channel
 from model import float_chain
 from model.chain import ChainModel, config_from_word
-from tb import check
+from tb import check, regs
 from tb.bus import pack_struct, pkg_structs
 
 COEF_W = 16
@@ -57,16 +57,21 @@ def unit_fields(s, mod):
     does not separate a converged output from the saddle reliably.
     """
     small = s.p == 32
+    reset = regs.reset_values(s.p)[0]
+    aid = reset[regs.CPR_AID][0]
     fields = {
         "fe": dict(dc_en=1, dc_shift=4, agc_en=1, agc_target=32768, agc_shift=4, iq_shift=6, los_low=64,
                    los_high=128, los_hold=16),
         "cd": dict(bypass=0, bank=1),
         "tl": dict(acq_en=1, acq_log2=7 if small else 6, kp_shift=8 if small else 11, ki_shift=7 if small else 10,
-                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128),
+                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128,
+                   acq_timeout=reset[regs.TL_ACQ][0]),
         "eq": dict(dd_en=1, mu_cma_shift=12, mu_dd_shift=12, cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy,
                    mu_rde_shift=13, rde_updates=s.rde, conv_thresh=4096, conv_count=8, corr_thresh=32768),
         "foe": dict(en=1, win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift),
-        "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10),
+        "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10, aid_en=aid & 1,
+                    aid_shift=(aid >> 4) & 15, aid_count=(aid >> 8) & 255, aid_thresh=aid >> 16,
+                    nolock_blocks=reset[regs.CPR_NOLOCK][0]),
         "pilot": dict(spacing=s.spacing, lock_count=4, err_limit=8),
         "demap": dict(noise_shift=6),
         "mod": mod,

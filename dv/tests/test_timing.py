@@ -101,6 +101,7 @@ class Record:
         self.lock = np.zeros(cycles, dtype=bool)
         self.metric = np.zeros(cycles, dtype=np.int64)
         self.freq = np.zeros(cycles, dtype=np.int64)
+        self.acq_restart = np.zeros(cycles, dtype=bool)
         self.eb_position = np.full((cycles, ep), np.nan)
 
     def used_controls(self, stim, c):
@@ -161,6 +162,7 @@ async def drive(dut, stim):
         tl = unpack_struct(TL_STAT, tl_stat)
         rec.freq[c] = tl["freq"] - (1 << 32) if tl["freq"] >> 31 else tl["freq"]
         rec.lock[c], rec.acq_done[c], rec.metric[c] = tl["lock"], tl["acq_done"], tl["lock_metric"]
+        rec.acq_restart[c] = tl["acq_restart"]
     return rec
 
 
@@ -176,7 +178,7 @@ def model_group(stim):
                                     stim.cfg[c], force, int(stim.centroid[c]), bool(stim.centroid_valid[c]))
         rec.delta[c], rec.load[c], rec.phase[c] = out["delta"], out["load"], out["phase"] or 0
         rec.freq[c], rec.acq_done[c], rec.lock[c] = out["freq"], out["acq_done"], out["lock"]
-        rec.metric[c] = out["lock_metric"]
+        rec.metric[c], rec.acq_restart[c] = out["lock_metric"], out["acq_restart"]
         if block is not None:
             rec.ip_valid[c], rec.ip_epoch[c], rec.ip_skip[c] = block.valid, block.epoch, block.skip
             rec.ip_data[c] = block.data
