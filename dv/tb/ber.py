@@ -182,25 +182,37 @@ def bit_true_ber(s):
 
 
 ACQ_BER_LIMIT = 1e-2  # above this a run that keeps pilot lock has locked onto the wrong signal
+ACQ_MEASURE = 1000  # cycles at least in the measured part of an acquisition run
+
+
+def held_lock(beats, chan_out, s):
+    """Cycle from which both pilot searches hold lock to the end, and the bit errors that follow it.
+
+    The errors are counted from settle cycles after that cycle, or after acq_blocks if later, and
+    only when at least ACQ_MEASURE cycles remain.
+    """
+    lock = np.array([(b["tuser"] >> (2 * s.p + 2)) & 3 == 3 for b in beats], dtype=bool)
+    dropped = np.flatnonzero(~lock)
+    held = dropped[-1] + 1 if dropped.size else 0
+    pilot = beats[held]["cycle"] if held < len(beats) else None
+    if pilot is None or pilot + s.settle + ACQ_MEASURE > beats[-1]["cycle"]:
+        return pilot, None
+    measured = replace(s, acq_blocks=max(s.acq_blocks, pilot))
+    return pilot, count_errors(beats, chan_out, measured, 2 if s.mod == "qpsk" else 4)
 
 
 def acquisition(s):
     """Timing and pilot lock cycles and the measured part's bit errors of one run of the bit-true chain.
 
-    A run acquires when both pilot searches are locked from acq_blocks + settle to the end, both
-    outputs align with their own transmitted polarization and the BER stays below ACQ_BER_LIMIT.
+    A run acquires when both pilot searches hold lock to the end and, in the measured part, both
+    outputs align with their own transmitted polarization at a BER below ACQ_BER_LIMIT.
     """
     chan_out, beats, trace = run_bit_true(s)
-    p = s.p
     tl = np.flatnonzero(trace["tl"]["lock"])
-    lock = np.array([(b["tuser"] >> (2 * p + 2)) & 3 == 3 for b in beats], dtype=bool)
-    dropped = np.flatnonzero(~lock)
-    held = dropped[-1] + 1 if dropped.size else 0
-    pilot = beats[held]["cycle"] if held < len(beats) else None
-    counted = count_errors(beats, chan_out, s, 2 if s.mod == "qpsk" else 4)
+    pilot, counted = held_lock(beats, chan_out, s)
     acquired = counted is not None and counted[0] <= ACQ_BER_LIMIT * counted[1]
     return {"acquired": acquired, "tl_lock": int(tl[0]) if tl.size else None, "pilot_lock": pilot,
-            "errors": counted, "restarts": int(trace["tl"].get("restarts", 0))}
+            "errors": counted, "restarts": int(trace["tl"]["restarts"])}
 
 
 def bit_true_snr(s):

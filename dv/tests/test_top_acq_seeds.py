@@ -7,14 +7,12 @@ from test_top_bittrue import compare, rtl_beats, save_record, start_recorded, st
 
 QPSK_OPERATING_DB = 11.4  # SNR of BER 1e-3
 OPERATING_RECORD = 4200  # cycles recorded after reset
-OPERATING_MEASURE = 3300  # first cycle of the measured part
 
 
 async def operating_seed(dut, seed):
     """QPSK at its BER 1e-3 SNR from reset, with the BER setting's impairments, against the chain model."""
     log = dut._log
-    s = ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed, blocks=OPERATING_RECORD + 200,
-                    acq_blocks=OPERATING_MEASURE - ber.Setting.settle)
+    s = ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed, blocks=OPERATING_RECORD + 200)
     env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
     await env.clocks(OPERATING_RECORD)
     await stop_recording(dut, rec)
@@ -29,11 +27,11 @@ async def operating_seed(dut, seed):
     # acquisition, judged on the RTL output as the model sweep judges its own
     chan_out = channel.run(ber.channel_config(s), s.blocks, seed=s.seed)
     beats = [{"cycle": c, "tdata": d, "tuser": u} for c, d, u in rtl_beats(rec)]
-    counted = ber.count_errors(beats, chan_out, s, 2)
-    assert counted is not None, f"seed {seed}: pilot lock or alignment missing after cycle {OPERATING_MEASURE}"
+    pilot, counted = ber.held_lock(beats, chan_out, s)
+    assert counted is not None, f"seed {seed}: pilot lock held from cycle {pilot}, or alignment missing"
     errors, bits = counted
-    log.info("seed %d: %d errors in %d bits (%.2e) from cycle %d", seed, errors, bits, errors / bits,
-             OPERATING_MEASURE)
+    log.info("seed %d: pilot lock held from cycle %d, then %d errors in %d bits (%.2e)", seed, pilot, errors, bits,
+             errors / bits)
     assert errors <= ber.ACQ_BER_LIMIT * bits, f"seed {seed}: BER {errors / bits:.2e} after acquisition"
 
 
