@@ -42,6 +42,13 @@ def qam16_setting(s):
                    acq_snr_db=24.0, acq_blocks=2500)
 
 
+def bring_up_setting(s):
+    """The blind phases at their reset lengths, which the interface specification's bring-up keeps."""
+    reset = regs.reset_values(s.p)[0]
+    cma = reset[regs.EQ_CMA_LEN][0]
+    return replace(s, cma_x=cma & 0xFFFF, cma_xy=cma >> 16, rde=reset[regs.EQ_RDE_LEN][0])
+
+
 def channel_config(s):
     return channel.ChannelConfig(p=s.p, mod=s.mod, spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm,
                                  rotation="random", psp="random", dgd=s.dgd, freq_offset=s.freq_offset,
@@ -312,7 +319,7 @@ def main():
     seeds = range(1, args.seeds + 1)
     start = time.time()
     if args.acquire is not None:
-        acquisition_sweep(s, sorted(args.snr), seeds, args.acquire)
+        acquisition_sweep(bring_up_setting(s), sorted(args.snr), seeds, args.acquire)
         print(f"({time.time() - start:.0f} s)")
         return
     if args.decision:

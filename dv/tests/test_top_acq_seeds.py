@@ -6,13 +6,15 @@ from tb.scenario import program
 from test_top_bittrue import compare, rtl_beats, save_record, start_recorded, stop_recording
 
 QPSK_OPERATING_DB = 11.4  # SNR of BER 1e-3
-OPERATING_RECORD = 4200  # cycles recorded after reset
+OPERATING_RECORD = 5000  # cycles recorded after reset
 
 
 async def operating_seed(dut, seed):
-    """QPSK at its BER 1e-3 SNR from reset, with the BER setting's impairments, against the chain model."""
+    """QPSK at its BER 1e-3 SNR from reset, brought up as specified on the BER setting's channel, against the
+    chain model."""
     log = dut._log
-    s = ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed, blocks=OPERATING_RECORD + 200)
+    s = ber.bring_up_setting(ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed,
+                                         blocks=OPERATING_RECORD + 200))
     env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
     await env.clocks(OPERATING_RECORD)
     await stop_recording(dut, rec)
