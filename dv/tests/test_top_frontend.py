@@ -15,9 +15,12 @@ IQ_GAIN = (1.1, 0.92)
 IQ_PHASE = (0.12, -0.08)  # radians
 LOS_START = 3000  # channel block where the signal goes
 LOS_BLOCKS = 200
-SNR_BOUND_DB = 2.0
-OFFSET_BOUND = 0.002  # cycles per symbol
-PPM_BOUND = 5.0
+# Monitor accuracy on an established link, from the interface specification (QPSK)
+MONITOR_SETTLE = 1000  # cycles after the link is up
+SNR_BELOW_DB = 2.5  # SNAP_SNR against Es/N0
+SNR_ABOVE_DB = 0.75
+OFFSET_BOUND = 0.003  # cycles per symbol
+PPM_BOUND = 10.0
 
 
 def log_code(v):
@@ -94,6 +97,7 @@ async def test_top_frontend(dut):
         await env.write(regs.IRQ_ENABLE, 1 << 3)
 
     env, chan_out, epochs, _ = await bring_up(dut, s, log, chan_cfg=chan_cfg, setup=setup)
+    linked = env.cycle - s.settle
     irq = IrqProbe(env)
     locked_latency = await measure_latency(env, epochs, log)
 
@@ -103,6 +107,7 @@ async def test_top_frontend(dut):
     check_qpsk_stream(env, chan_out, env.collect()[start:], s.spacing, log)
 
     # monitor against the channel
+    await env.clocks(max(linked + MONITOR_SETTLE - env.cycle, 0))
     snap = await read_status(env)
     signal, noise, snr = halves(snap["SNAP_SIGNAL"]), halves(snap["SNAP_NOISE"]), snap["SNAP_SNR"]
     for pol in range(2):
@@ -110,7 +115,8 @@ async def test_top_frontend(dut):
         assert code == snr_code(signal[pol], noise[pol]), \
             f"SNR code {code} of polarization {pol} does not follow signal {signal[pol]} and noise {noise[pol]}"
         log.info("polarization %d: SNR %.2f dB, channel %.1f dB", pol, code / 4, s.snr_db)
-        assert abs(code / 4 - s.snr_db) <= SNR_BOUND_DB, f"SNR reading {code / 4} dB, channel {s.snr_db} dB"
+        assert s.snr_db - SNR_BELOW_DB <= code / 4 <= s.snr_db + SNR_ABOVE_DB, \
+            f"SNR reading {code / 4} dB, channel {s.snr_db} dB"
     offset = signed16(snap["SNAP_FOE"] & 0xFFFF) / 65536
     ppm = snap["SNAP_TL_FREQ"] / 256 / 2 ** 24 * 1e6
     log.info("offset %.5f (channel %.5f) cycles per symbol, rate %.1f ppm (channel %.1f)", offset, s.freq_offset,
