@@ -335,15 +335,35 @@ whole window, so a lost or repeated symbol also fails.
        1.1 and 0.92, phase 0.12 and -0.08 rad) in the channel, removed by the
        fractional deskew taps and the IQ stage: data equality after lock.
        ``SNAP_SNR`` follows ``SNAP_SIGNAL`` and ``SNAP_NOISE`` by the rule of
-       the register document and lies within 2 dB of the channel's 16 dB,
-       ``SNAP_FOE`` within 0.002/T of the offset and ``SNAP_TL_FREQ`` within
-       5 ppm of the rate. Then 200 blocks of silence in mid-traffic:
+       the register document. 1,000 cycles after the link is up the readings
+       must meet the QPSK bounds of the interface specification's monitor
+       accuracy table: ``SNAP_SNR`` from 2.5 dB below to 0.75 dB above the
+       channel's 16 dB, ``SNAP_FOE`` within 0.003/T of the offset and
+       ``SNAP_TL_FREQ`` within 10 ppm of the rate. Then 200 blocks of
+       silence in mid-traffic:
        ``STATUS.LOS``, ``SNAP_FE.LOS`` and ``IRQ_STATUS.LOS`` set, ``irq_o``
        rising 25 cycles after the first silent block (hold of 16) within a
        few cycles of register delay, AGC gains held, LOS cleared after the
        signal returns, lock again without any register access, data
-       equality, one LOS entry in ``SNAP_EVENTS`` and the same latency. The
-       bounds are the test's own, because the specifications give none.
+       equality, one LOS entry in ``SNAP_EVENTS`` and the same latency.
+   * - ``sim-top_acq_noisy``
+     - ``test_top_acq_noisy``
+     - No register write after reset, so the CD stays in bypass and the
+       channel has no dispersion. The channel is at -3 dB SNR for 1.5 times
+       the reset ``TL_ACQ.TIMEOUT`` (at least 1,500 clocks) and at 16 dB after
+       that. The test only reads: both pilot locks in ``tuser`` and
+       ``STATUS.CPR_LOCK_X`` and ``CPR_LOCK_Y`` must hold over two polls of
+       128 cycles, then a window of output must equal the transmitted bits.
+       A snapshot after that check must show timing lock, both pilot locks,
+       DD-LMS and at least one acquisition time-out in ``SNAP_EVENTS``.
+   * - ``sim-top_acq_seeds`` (long)
+     - ``test_top_acq_operating_seed1``, ``_seed2``
+     - QPSK at 11.4 dB from reset, with no higher-SNR phase, on the channel
+       of the BER setting, brought up as the interface specification states
+       (CD set, commit with swap, relock, every other field at reset). 5,000
+       cycles are recorded and the whole chain is compared with the chain
+       model bit for bit, every unit boundary and every beat. The output must
+       then acquire by the rule of the acquisition sweep below.
    * - ``sim-regs_strobe``
      - ``test_regs_strobes``
      - All 16 byte-strobe patterns on a full-width register, and a commit
@@ -541,6 +561,17 @@ outcome against the transmitted data or the channel's true timing.
        relock whose preload sees odd EB parity, centroid pulses that act
        only from the 1,025th after lock, and a centroid bias that leaks away
        once lock has fallen on a vanished signal.
+   * - ``sim-tacq``, ``sim-tacq96``
+     - The acquisition time-out, with ``acq_restart`` and lock against the
+       model in every cycle beside the checks of ``sim-tlock``. On noise the
+       pulses come exactly ``T + 1`` cycles apart, and once a 300 ppm signal
+       appears the loop locks within 20,000 symbols of the last restart and
+       no pulse follows. A lock lost on a vanished signal starts nothing, and
+       a later restart gives one pulse exactly ``T + 1`` cycles after it.
+       Invalid CD cycles, a restart held for 40 cycles, a restart in the
+       cycle of a pulse and a commit that lowers ``T`` below the count: each
+       pulse must follow exactly ``T`` counted blocks, and the lowered ``T``
+       times out on the next block.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one

@@ -207,6 +207,11 @@ def held_lock(beats, chan_out, s):
     return pilot, count_errors(beats, chan_out, measured, 2 if s.mod == "qpsk" else 4)
 
 
+def bit_true_ber_held(s):
+    chan_out, beats, _ = run_bit_true(s)
+    return held_lock(beats, chan_out, s)[1]
+
+
 def acquisition(s):
     """Timing and pilot lock cycles and the measured part's bit errors of one run of the bit-true chain.
 
@@ -336,13 +341,13 @@ def main():
         return
     if args.limit is None:
         raise SystemExit("--limit is required for the BER sweep")
-    s = replace(s, acq_snr_db=args.acq_snr)
+    s = replace(bring_up_setting(s), acq_snr_db=args.acq_snr)
     acq = "the point's own SNR" if s.acq_snr_db is None else f"{s.acq_snr_db} dB"
     print(f"floating-point twin, acquisition at {acq}")
     points, twin_lost = sweep(s, args.twin_snr or args.snr, seeds, float_ber)
     twin = snr_at(points)
     print(f"bit-true chain model, acquisition at {acq}")
-    points, lost = sweep(s, args.snr, seeds, bit_true_ber)
+    points, lost = sweep(s, args.snr, seeds, bit_true_ber if s.acq_snr_db else bit_true_ber_held)
     chain = snr_at(points)
     print(f"SNR at BER 1e-3: twin {twin}, bit-true {chain} ({time.time() - start:.0f} s)")
     if lost or twin_lost:

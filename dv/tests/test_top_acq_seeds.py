@@ -6,7 +6,7 @@ from tb.scenario import program
 from test_top_bittrue import compare, rtl_beats, save_record, start_recorded, stop_recording
 
 QPSK_OPERATING_DB = 11.4  # SNR of BER 1e-3
-OPERATING_RECORD = 5000  # cycles recorded after reset
+OPERATING_RECORD = 5000  # cycles recorded after the bring-up writes
 
 
 async def operating_seed(dut, seed):
@@ -14,7 +14,7 @@ async def operating_seed(dut, seed):
     chain model."""
     log = dut._log
     s = ber.bring_up_setting(ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed,
-                                         blocks=OPERATING_RECORD + 200))
+                                         blocks=OPERATING_RECORD + 1000))
     env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
     await env.clocks(OPERATING_RECORD)
     await stop_recording(dut, rec)

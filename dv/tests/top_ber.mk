@@ -4,13 +4,14 @@ top_ber_MODULE := test_top_ber
 top_ber_PARAMS := P=32
 
 # Whole-chain SNR penalty against the float twin at BER 1e-3, on the bit-true chain model (long run).
-# Each point acquires at its own SNR, or at ACQ_SNR when it is set.
+# Each point acquires from reset at its own SNR, with the blind phases at their reset lengths, and its errors
+# count once both pilot searches hold lock to the end. With ACQ_SNR set the loops acquire at that SNR first.
 .PHONY: ber-sweep ber-sweep-16qam
 ber-sweep:
-	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod qpsk --snr 11 11.5 12 --twin-snr 10.5 11 11.5 12 --seeds 3 --limit 0.5 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
+	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod qpsk --snr 11 11.5 12 --seeds 3 --blocks 6000 --limit 0.5 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
 
 ber-sweep-16qam:
-	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod 16qam --snr 18.5 19 19.5 20 --twin-snr 18 18.5 19 19.5 20 --seeds 2 --blocks 6000 --limit 1.0 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
+	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod 16qam --snr 19 19.5 20 --twin-snr 18.5 19 19.5 --seeds 2 --blocks 7000 --limit 1.0 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
 
 # Decision SNR of the float twin and the bit-true chain on the same channel streams (a measurement, no limit)
 .PHONY: float-chain
