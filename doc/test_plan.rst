@@ -388,12 +388,21 @@ The BER setting is that of the whole-chain target: ``beta2*L`` = 4.0 T^2
 (a spread of 60 of the 64 overlap samples over the signal band), 300 ppm, a
 random rotation and random principal states, a DGD of T/4, an offset of
 0.001/T with the estimator on, and Wiener phase noise of 2e-5/T (QPSK) or
-5e-6/T (16QAM). The loops acquire at 16 dB (QPSK) or 24 dB (16QAM) for the
-first 1,500 or 2,500 ADC clocks, and errors are counted from 300 clocks later
-on data symbols only, on both polarizations, with both pilot locks held
-throughout. QPSK runs 32 CMA updates per phase, 16QAM 128 per phase with a
-fixed-length X-only phase, 64 RDE updates and an estimator window of 2^6
-blocks with an average of 2^-5. The register reset values hold otherwise.
+5e-6/T (16QAM). Each point starts from reset at its own SNR and is brought up
+as for the acquisition sweep above, so the blind phases run at their reset
+lengths and 16QAM takes the bring-up's fixed-length X-only phase and its
+estimator window of 2^6 blocks with an average of 2^-5. Errors are counted on
+data symbols only, on both polarizations, from 300 clocks after both pilot
+locks are held to the end of the run (6,000 clocks for QPSK, 7,000 for
+16QAM), and not before clock 1,500 (QPSK) or 2,500 (16QAM). The twin has no
+acquisition and counts from the same clock as before. ``make ber-sweep
+ACQ_SNR=16`` gives the second column, where the loops first acquire at 16 dB
+for 1,500 or 2,500 clocks and errors are counted from 300 clocks later with
+both pilot locks held throughout.
+
+The test ``test_top_ber`` keeps the earlier setting (acquisition at 16 dB or
+24 dB, 32 CMA updates per phase for QPSK, and 128 per phase with 64 RDE
+updates for 16QAM).
 
 The sweep runs on the bit-true chain model, whose bit-exactness with the RTL
 at this setting ``test_ber_setting_bittrue`` checks, and on the float twin
@@ -517,6 +526,53 @@ streams, the error bound of the bit-true chain against the twin:
 
 The shortfall grows with the SNR, as the fixed-point noise floor of the chain
 shows once the channel noise falls below it.
+
+Acquisition at the operating SNR
+--------------------------------
+
+``make acq-sweep`` and ``make acq-sweep-16qam`` start the bit-true chain model
+from reset at the SNR of BER 1e-3 alone, with no higher-SNR phase, on five
+seeds per format. The channel is that of the BER setting below. The register
+block gives the writes of the interface specification's bring-up (CD set,
+commit with swap, relock, and for 16QAM the three format registers), so the
+blind phases run at their reset lengths (256 X-only and 256 joint CMA
+updates, 256 RDE updates) and the acquisition time-out and the CPR aid are
+at their reset values. A run lasts 5,000 (QPSK) or 6,000 (16QAM) clocks. It
+acquires when both pilot searches hold lock from some cycle to the end, and
+in the part from 300 clocks after that cycle (at least 1,000 clocks) both
+outputs align with their own transmitted polarization at a BER below 1e-2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format and SNR
+     - seeds acquired
+     - pilot lock held from (clock)
+     - time-outs
+     - BER after lock
+     - make target
+   * - QPSK, 11.4 dB
+     - 5 of 5
+     - 1,258 to 3,047
+     - 0 or 1
+     - 4.8e-4 to 7.0e-4
+     - ``acq-sweep``
+   * - 16QAM, 19.4 dB
+     - 3 of 5 (seeds 1 and 5 fail)
+     - 1,994 to 3,220
+     - 0
+     - 9.6e-4 to 1.0e-3
+     - ``acq-sweep-16qam``
+
+Every QPSK seed acquires at 11.4 dB, and lower SNRs were not run. Three QPSK
+seeds needed one acquisition time-out. At 16QAM no SNR was found at which
+every seed acquires, see ``doc/known_issues.rst``.
+
+``sim-top_acq_seeds`` runs QPSK seeds 1 and 2 on the RTL. Both pass: 5,271
+and 5,272 beats bit-exact with the chain model, pilot lock held from clock
+2,662 and 1,610, then 4.3e-4 and 5.5e-4 BER (1,610 s for both seeds on a
+loaded machine). The bring-up over APB takes about 410 clocks more than the
+register outputs of the model sweep, so the clocks differ from the table.
 
 Run time
 --------

@@ -189,6 +189,8 @@ def bit_true_ber(s):
 
 ACQ_BER_LIMIT = 1e-2  # above this a run that keeps pilot lock has locked onto the wrong signal
 ACQ_MEASURE = 1000  # cycles at least in the measured part of an acquisition run
+ACQ_TAIL = 300  # pilot-unit blocks at the end whose decision SNR is reported
+EQ_DD_MODE = 3  # DD-LMS error on the equalizer sideband
 
 
 def held_lock(beats, chan_out, s):
@@ -222,8 +224,13 @@ def acquisition(s):
     tl = np.flatnonzero(trace["tl"]["lock"])
     pilot, counted = held_lock(beats, chan_out, s)
     acquired = counted is not None and counted[0] <= ACQ_BER_LIMIT * counted[1]
+    dd = [c for c, r in enumerate(trace.get("eq", [])) if r["valid"] and r["mode"] == EQ_DD_MODE]
+    tail = trace.get("pilot", [])[-ACQ_TAIL:]
+    snr = [decision_snr(np.concatenate([np.asarray(r[pol][0]) + 1j * np.asarray(r[pol][1]) for r in tail]),
+                        s.mod, 512.0) if tail else None for pol in ("x", "y")]
     return {"acquired": acquired, "tl_lock": int(tl[0]) if tl.size else None, "pilot_lock": pilot,
-            "errors": counted, "restarts": int(trace["tl"]["restarts"])}
+            "errors": counted, "restarts": int(trace["tl"]["restarts"]), "dd": dd[0] if dd else None,
+            "snr": snr}
 
 
 def bit_true_snr(s):
@@ -291,9 +298,10 @@ def acquisition_sweep(s, snrs, seeds, target):
             got = acquisition(replace(s, snr_db=snr, acq_snr_db=None, seed=seed))
             errors = got["errors"]
             ber = f"{errors[0] / errors[1]:.2e}" if errors else "-"
+            tail = ", ".join("-" if v is None else f"{v:.1f}" for v in got["snr"])
             print(f"  {snr:5.2f} dB seed {seed}: {'acquired' if got['acquired'] else 'FAILED  '}  timing lock "
-                  f"{got['tl_lock']}, pilot lock held from {got['pilot_lock']}, restarts {got['restarts']}, "
-                  f"BER {ber}", flush=True)
+                  f"{got['tl_lock']}, restarts {got['restarts']}, DD-LMS from {got['dd']}, pilot lock held from "
+                  f"{got['pilot_lock']}, BER {ber}, final decision SNR {tail} dB", flush=True)
             good += got["acquired"]
         print(f"  {snr:5.2f} dB: {good} of {len(seeds)} seeds acquired", flush=True)
         if good == len(seeds) and lowest is None:
