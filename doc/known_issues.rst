@@ -57,6 +57,15 @@ Targets and conflicts
   ``TL_CTRL.KI_SHIFT`` 6. The reset value is now 7, at which one seed per
   point was run.
 
+- 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
+  model) succeeds on seeds 2, 3 and 4 and fails on seeds 1 and 5, so the
+  target of every seed acquiring is missed. On seed 1 timing locks at clock
+  509 and the equalizer reaches DD-LMS at clock 3,430, but the pilot searches
+  never hold lock. The decision SNR of the last 300 pilot-unit blocks is
+  17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. No higher
+  SNR was run, so the lowest SNR at which all five 16QAM seeds acquire is not
+  known. QPSK acquires on all five seeds at 11.4 dB (``make acq-sweep``).
+
 Timing closure
 --------------
 
@@ -150,9 +159,16 @@ Verification gaps
   be wrong (``make sim-top_slip_qam``).
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
-- The monitor and loss-of-signal bounds of ``test_top_frontend`` (2 dB of SNR,
-  0.002/T of offset, 5 ppm, a few cycles of interrupt delay) are the
-  testbench's own, because the specifications state none.
+- ``test_top_frontend`` checks the monitor against the interface
+  specification's QPSK bounds, but on its own channel (1.5 T^2, a fixed
+  rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
+  scenario for which the bounds are stated. Its loss-of-signal bound (a few
+  cycles of interrupt delay) is the testbench's own.
+- The QPSK acquisition sweep runs at 11.4 dB only, so the lowest SNR at which
+  every seed acquires is known only to be 11.4 dB or less.
+- ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
+  tests other than ``sim-tacq`` run without the acquisition time-out. The
+  top-level tests run with its reset value.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.

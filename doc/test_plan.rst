@@ -571,8 +571,9 @@ every seed acquires, see ``doc/known_issues.rst``.
 ``sim-top_acq_seeds`` runs QPSK seeds 1 and 2 on the RTL. Both pass: 5,271
 and 5,272 beats bit-exact with the chain model, pilot lock held from clock
 2,662 and 1,610, then 4.3e-4 and 5.5e-4 BER (1,610 s for both seeds on a
-loaded machine). The bring-up over APB takes about 410 clocks more than the
-register outputs of the model sweep, so the clocks differ from the table.
+loaded machine). Their bring-up over APB ends about 410 clocks after reset,
+against 168 in the model sweep's register outputs, so their clocks are not
+those of the table.
 
 Run time
 --------

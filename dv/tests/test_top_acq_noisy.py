@@ -6,6 +6,7 @@ from chan import channel
 from tb import regs
 from tb.scenario import TopSettings, channel_config, check_qpsk_stream, locked_snapshot, top_p
 from tb.top_env import TopEnv
+from test_top_bittrue import Recorder, compare, stop_recording
 
 NOISY_SNR_DB = -3.0
 CLEAR_SNR_DB = 16.0
@@ -49,6 +50,7 @@ async def test_top_acq_noisy(dut):
     spacing = regs.reset_values(p)[0][regs.PILOT_CTRL][0] & 0x1FF
     s = TopSettings(seed=61, cd_t2=0.0, snr_db=CLEAR_SNR_DB, spacing=spacing)
     env = TopEnv(dut, p, seed=s.seed)
+    rec = Recorder(dut)
     await env.start()
 
     # The reset time-out sets the length of the noisy part, which must hold a time-out
@@ -70,10 +72,17 @@ async def test_top_acq_noisy(dut):
 
     # A snapshot command once the data is checked, the first write since reset
     snap = await env.snapshot()
-    restarts = (snap[regs.SNAP_EVENTS] >> 24) & 0xFF
+    restarts = (await env.read(regs.SNAP_EVENTS) >> 24) & 0xFF
     log.info("timing lock %d, EQ state %d, pilot lock %s, acquisition time-outs %d", snap["tl_lock"],
              snap[regs.SNAP_EQ] & 7, snap["pilot_lock"], restarts)
     assert locked_snapshot(snap), "timing, pilot or equalizer not locked in the snapshot"
     assert cpr_locked(await env.read(regs.STATUS)), "CPR lock not held after the data check"
     if timeout:
         assert restarts >= 1, "no acquisition time-out counted though the noise outlasted the time-out"
+
+    # the whole run, time-outs included, against the chain model
+    await stop_recording(dut, rec)
+    front, back, got, want = compare(rec, p, log)
+    assert front is None, f"front half parts at {front[0]}, cycle {front[1]}: {front[2]}"
+    assert back is None, f"back half parts at {back[0]}: {back[1]}"
+    assert got == want, f"{got} beats from the RTL, {want} from the model"

@@ -68,6 +68,7 @@ clone, with 370 test results passed and 8 known failures.
 
 Long measurements run outside CI: `make timing-sweep`, `make cpr-capture`,
 `make cpr-jitter`, `make ber-sweep`, `make ber-sweep-16qam`,
+`make acq-sweep`, `make acq-sweep-16qam`, `make sim-top_acq_seeds`,
 `make float-chain`, `make sim-eq45_sweep`, `make sim-eq96_seeds`,
 `make sim-top_qam96` and `make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing, DPLL
 and BER measurements (`timing_targets`, `cpr_targets`, `top_ber`), which fail
@@ -90,6 +91,9 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | whole-chain penalty against the float twin at BER 1e-3, QPSK | -0.23 dB (twin 11.61 dB, chain 11.38 dB) | 0.5 dB | `ber-sweep` |
 | whole-chain penalty against the float twin at BER 1e-3, 16QAM | +0.40 dB (twin 18.97 dB, chain 19.37 dB) | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
+| acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest | every seed | `acq-sweep` |
+| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire | every seed | `acq-sweep-16qam` |
+| the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
 | ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
