@@ -356,6 +356,8 @@ whole window, so a lost or repeated symbol also fails.
        128 cycles, then a window of output must equal the transmitted bits.
        A snapshot after that check must show timing lock, both pilot locks,
        DD-LMS and at least one acquisition time-out in ``SNAP_EVENTS``.
+       Finally the whole run, time-outs included, is compared with the chain
+       model bit for bit as in ``sim-top_bittrue``.
    * - ``sim-top_acq_seeds`` (long)
      - ``test_top_acq_operating_seed1``, ``_seed2``
      - QPSK at 11.4 dB from reset, with no higher-SNR phase, on the channel
@@ -574,6 +576,10 @@ and 5,272 beats bit-exact with the chain model, pilot lock held from clock
 loaded machine). Their bring-up over APB ends about 410 clocks after reset,
 against 168 in the model sweep's register outputs, so their clocks are not
 those of the table.
+
+``sim-top_acq_noisy`` passes: with two acquisition time-outs counted, pilot
+and CPR lock held 1,454 clocks after the channel cleared, 19,200 symbols per
+polarization equal, and 3,495 beats bit-exact with the chain model (523 s).
 
 Run time
 --------
