@@ -578,8 +578,9 @@ against 168 in the model sweep's register outputs, so their clocks are not
 those of the table.
 
 ``sim-top_acq_noisy`` passes: with two acquisition time-outs counted, pilot
-and CPR lock held 1,454 clocks after the channel cleared, 19,200 symbols per
-polarization equal, and 3,495 beats bit-exact with the chain model (523 s).
+and CPR lock confirmed over two polls 1,454 clocks after the channel cleared,
+19,200 symbols per polarization equal, and 3,495 beats bit-exact with the
+chain model (523 s).
 
 Run time
 --------

@@ -6,6 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from chan import channel
 from model.fe import fractional_taps
 from tb import regs
+from tb.bus import unpack_cplx
 from tb.scenario import TopSettings, bring_up, channel_config, check_qpsk_stream, measure_latency, top_p
 from tb.top_env import pack_lane_blocks, LANES
 from test_top_reset import relock_to_data
@@ -19,6 +20,9 @@ LOS_BLOCKS = 200
 MONITOR_SETTLE = 1000  # cycles after the link is up
 SNR_BELOW_DB = 2.5  # SNAP_SNR against Es/N0
 SNR_ABOVE_DB = 0.75
+SNR_MARGIN_DB = 0.75  # SNAP_SNR against the decision-point SNR R
+SNR_WINDOW = 64  # pilot-unit blocks before the snapshot over which R is fitted
+SYM_W = 12
 OFFSET_BOUND = 0.003  # cycles per symbol
 PPM_BOUND = 10.0
 
@@ -42,6 +46,48 @@ def halves(word):
 
 def signed16(v):
     return v - (1 << 16) if v >> 15 else v
+
+
+class PilotTap:
+    """Valid pilot-unit output blocks, numbered from reset as the beats they become."""
+
+    def __init__(self, env):
+        self.env = env
+        self.count = 0
+        self.blocks = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            side = dut.pl_side.value
+            if not side.is_resolvable or not (int(side) >> 1) & 1:
+                continue
+            self.blocks.append((self.count, int(dut.pl_x.value), int(dut.pl_y.value)))
+            self.blocks = self.blocks[-SNR_WINDOW:]
+            self.count += 1
+
+
+def decision_snr_db(blocks, chan_out, offsets, first_beat, p):
+    """R per polarization over the tapped blocks, with one least-squares complex gain against the sent symbols.
+
+    offsets are the sent symbol indices of the first output symbol of beat first_beat.
+    """
+    result = []
+    for pol in range(2):
+        got, sent = [], []
+        for number, word_x, word_y in blocks:
+            re, im = unpack_cplx((word_x, word_y)[pol], SYM_W, p)
+            got.append(np.asarray(re) + 1j * np.asarray(im))
+            first = offsets[pol] + (number - first_beat) * p
+            sent.append(chan_out.sym[pol, first:first + p])
+        z, x = np.concatenate(got), np.concatenate(sent)
+        gain = np.vdot(x, z) / np.vdot(x, x)
+        error = z - gain * x
+        result.append(10 * np.log10(abs(gain) ** 2 * np.mean(abs(x) ** 2) / np.mean(abs(error) ** 2)))
+    return result
 
 
 class IrqProbe:
@@ -95,6 +141,7 @@ async def test_top_frontend(dut):
         ctrl = await env.read(regs.FE_CTRL)
         await env.write(regs.FE_CTRL, ctrl | 1 << 16 | 1 << 20)
         await env.write(regs.IRQ_ENABLE, 1 << 3)
+        state["tap"] = PilotTap(env)
 
     env, chan_out, epochs, _ = await bring_up(dut, s, log, chan_cfg=chan_cfg, setup=setup)
     linked = env.cycle - s.settle
@@ -102,19 +149,24 @@ async def test_top_frontend(dut):
     locked_latency = await measure_latency(env, epochs, log)
 
     # skew and IQ imbalance removed well enough for error-free decisions at 16 dB
+    await env.clocks(max(linked + MONITOR_SETTLE - s.check_cycles - env.cycle, 0))
     start = len(env.collect())
     await env.clocks(s.check_cycles)
-    check_qpsk_stream(env, chan_out, env.collect()[start:], s.spacing, log)
+    offsets = check_qpsk_stream(env, chan_out, env.collect()[start:], s.spacing, log)
 
-    # monitor against the channel
-    await env.clocks(max(linked + MONITOR_SETTLE - env.cycle, 0))
+    # monitor against the channel and against the decision-point SNR of the blocks just before
+    blocks = list(state["tap"].blocks)
     snap = await read_status(env)
+    ratio = decision_snr_db(blocks, chan_out, offsets, start, p)
     signal, noise, snr = halves(snap["SNAP_SIGNAL"]), halves(snap["SNAP_NOISE"]), snap["SNAP_SNR"]
     for pol in range(2):
         code = (snr >> (8 * pol)) & 0xFF
         assert code == snr_code(signal[pol], noise[pol]), \
             f"SNR code {code} of polarization {pol} does not follow signal {signal[pol]} and noise {noise[pol]}"
-        log.info("polarization %d: SNR %.2f dB, channel %.1f dB", pol, code / 4, s.snr_db)
+        r_db = ratio[pol]
+        log.info("polarization %d: SNR %.2f dB, R %.2f dB, channel %.1f dB", pol, code / 4, r_db, s.snr_db)
+        low, high = r_db - SNR_MARGIN_DB, 10 * np.log10(1 + 10 ** (r_db / 10)) + SNR_MARGIN_DB
+        assert low <= code / 4 <= high, f"SNR reading {code / 4} dB outside {low:.2f} to {high:.2f} dB from R"
         assert s.snr_db - SNR_BELOW_DB <= code / 4 <= s.snr_db + SNR_ABOVE_DB, \
             f"SNR reading {code / 4} dB, channel {s.snr_db} dB"
     offset = signed16(snap["SNAP_FOE"] & 0xFFFF) / 65536
