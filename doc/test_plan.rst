@@ -420,10 +420,10 @@ between the two sweep points around it.
      - penalty
      - target
      - make target
-   * - QPSK (3 seeds, about 800,000 bits per point)
-     - 11.61 dB
-     - 11.38 dB
-     - -0.23 dB
+   * - QPSK (3 seeds, about 1,500,000 bits per twin point)
+     - 10.82 dB
+     - 10.53 dB
+     - -0.29 dB
      - 0.5 dB
      - ``ber-sweep``
    * - 16QAM (2 seeds, about 1,600,000 bits per point)
@@ -433,11 +433,13 @@ between the two sweep points around it.
      - 1.0 dB
      - ``ber-sweep-16qam``
 
-Every point near 1e-3 holds 300 or more errors. The twin's QPSK point at
-11.5 dB (1.26e-3) lies above its 11.0 dB point (1.28e-3) within the spread
-of one seed, so its crossing, and the penalty, carry about 0.3 dB of
-uncertainty. Between the two sweep points of 11.0 and 12.0 dB alone the
-twin would cross at 11.25 dB and the penalty would be 0.13 dB.
+The QPSK points are 10.0, 10.5 and 11.0 dB for the twin (2.6e-3, 1.4e-3 and
+8.3e-4) and 10.5, 11.0 and 11.5 dB for the chain (1.0e-3, 7.3e-4 and
+4.1e-4). At 10.5 dB seed 3 of the chain never holds pilot lock, so that point
+counts the two other seeds alone (295 errors in 288,284 bits, locked late),
+and ``make ber-sweep`` fails for the lost seed. The chain's crossing rests on
+that point and carries its uncertainty. As in the earlier sweep with a 16 dB
+acquisition, the chain crosses below the twin.
 
 The 16QAM and BER tests gave these results on the simulator of record (test
 time as the simulator reports it, on a loaded machine):
