@@ -338,7 +338,10 @@ whole window, so a lost or repeated symbol also fails.
        the register document. 1,000 cycles after the link is up the readings
        must meet the QPSK bounds of the interface specification's monitor
        accuracy table: ``SNAP_SNR`` from 2.5 dB below to 0.75 dB above the
-       channel's 16 dB, ``SNAP_FOE`` within 0.003/T of the offset and
+       channel's 16 dB and within 0.75 dB of the decision-point SNR R fitted
+       on the last 64 pilot-unit blocks before the snapshot (from
+       ``10 log10(R)`` down and ``10 log10(1 + R)`` up), ``SNAP_FOE`` within
+       0.003/T of the offset and
        ``SNAP_TL_FREQ`` within 10 ppm of the rate. Then 200 blocks of
        silence in mid-traffic:
        ``STATUS.LOS``, ``SNAP_FE.LOS`` and ``IRQ_STATUS.LOS`` set, ``irq_o``
@@ -583,6 +586,11 @@ those of the table.
 and CPR lock confirmed over two polls 1,454 clocks after the channel cleared,
 19,200 symbols per polarization equal, and 3,495 beats bit-exact with the
 chain model (523 s).
+
+``sim-top_frontend`` passes with the monitor bounds of the interface
+specification: ``SNAP_SNR`` 14.25 dB on both polarizations against R of
+14.20 and 14.28 dB, ``SNAP_FOE`` 0.00085/T against 0.001/T, and
+``SNAP_TL_FREQ`` 300.8 ppm against 300 ppm.
 
 Run time
 --------
