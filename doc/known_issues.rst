@@ -65,6 +65,10 @@ Targets and conflicts
   17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. No higher
   SNR was run, so the lowest SNR at which all five 16QAM seeds acquire is not
   known. QPSK acquires on all five seeds at 11.4 dB (``make acq-sweep``).
+- ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
+  within the 0.5 dB target. From reset at 10.5 dB, 0.3 dB below the QPSK
+  crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
+  that does not lock.
 
 Timing closure
 --------------
