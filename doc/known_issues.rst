@@ -66,8 +66,8 @@ Targets and conflicts
   SNR was run, so the lowest SNR at which all five 16QAM seeds acquire is not
   known. QPSK acquires on all five seeds at 11.4 dB (``make acq-sweep``).
 - ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
-  within the 0.5 dB target. From reset at 10.5 dB, 0.3 dB below the QPSK
-  crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
+  within the 0.5 dB target. From reset at 10.5 dB, which is about the
+  chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
   that does not lock.
 
 Timing closure
