@@ -429,10 +429,10 @@ between the two sweep points around it.
      - -0.29 dB
      - 0.5 dB
      - ``ber-sweep``
-   * - 16QAM (2 seeds, about 1,600,000 bits per point)
-     - 18.97 dB
-     - 19.37 dB
-     - 0.40 dB
+   * - 16QAM (2 seeds, 1,250,000 to 2,100,000 bits per point)
+     - 19.00 dB
+     - 19.05 dB
+     - 0.05 dB
      - 1.0 dB
      - ``ber-sweep-16qam``
 
@@ -443,6 +443,13 @@ counts the two other seeds alone (295 errors in 288,284 bits, locked late),
 and ``make ber-sweep`` fails for the lost seed. The chain's crossing rests on
 that point and carries its uncertainty. As in the earlier sweep with a 16 dB
 acquisition, the chain crosses below the twin.
+
+The 16QAM points are 18.5, 19.0 and 19.5 dB for the twin (1.5e-3, 1.0e-3 and
+6.5e-4) and 19.0, 19.5 and 20.0 dB for the chain (1.0e-3, 8.2e-4 and
+6.0e-4), with both seeds locked at every point. The sweeps with a 16 dB or
+24 dB acquisition (``ACQ_SNR``) were not run again at this setting. Before
+the bring-up lengths, the time-out and the CPR aid they gave -0.23 dB (QPSK)
+and 0.40 dB (16QAM).
 
 The 16QAM and BER tests gave these results on the simulator of record (test
 time as the simulator reports it, on a loaded machine):
@@ -458,9 +465,10 @@ time as the simulator reports it, on a loaded machine):
        cycles after the commit; both mode changes at latency 139)
      - 118 s
    * - ``sim-top_ber``
-     - 3 of 3 pass (1,875 beats bit-exact; twin 1.1e-3 at 11.0 dB against
-       6.9e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.9e-4 at 20.0 dB)
-     - 416 s
+     - 3 of 3 pass (1,873 beats bit-exact with the acquisition time-out and
+       the CPR aid at their reset values; twin 1.1e-3 at 11.0 dB against
+       6.8e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.8e-4 at 20.0 dB)
+     - 585 s
    * - ``sim-top_qam96``
      - 2 of 2 pass (19,200 16QAM symbols per polarization equal, lock 1,776
        cycles after the commit; both mode changes at latency 130)
