@@ -64,7 +64,8 @@ Targets and conflicts
   never hold lock. The decision SNR of the last 300 pilot-unit blocks is
   17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. No higher
   SNR was run, so the lowest SNR at which all five 16QAM seeds acquire is not
-  known. QPSK acquires on all five seeds at 11.4 dB (``make acq-sweep``).
+  known. QPSK acquires on all five seeds at 10.9 and 11.4 dB
+  (``make acq-sweep``).
 - ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
   within the 0.5 dB target. From reset at 10.5 dB, which is about the
   chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
@@ -168,8 +169,8 @@ Verification gaps
   rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
   scenario for which the bounds are stated. Its loss-of-signal bound (a few
   cycles of interrupt delay) is the testbench's own.
-- The QPSK acquisition sweep runs at 11.4 dB only, so the lowest SNR at which
-  every seed acquires is known only to be 11.4 dB or less.
+- The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
+  SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
   tests other than ``sim-tacq`` run without the acquisition time-out. The
   top-level tests run with its reset value.

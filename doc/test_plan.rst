@@ -566,6 +566,12 @@ outputs align with their own transmitted polarization at a BER below 1e-2.
      - time-outs
      - BER after lock
      - make target
+   * - QPSK, 10.9 dB
+     - 5 of 5
+     - 1,810 to 3,661
+     - 0 or 1
+     - 8.3e-4 to 1.3e-3
+     - ``acq-sweep``
    * - QPSK, 11.4 dB
      - 5 of 5
      - 1,258 to 3,047
@@ -579,8 +585,8 @@ outputs align with their own transmitted polarization at a BER below 1e-2.
      - 9.6e-4 to 1.0e-3
      - ``acq-sweep-16qam``
 
-Every QPSK seed acquires at 11.4 dB, and lower SNRs were not run. Three QPSK
-seeds needed one acquisition time-out. At 16QAM no SNR was found at which
+Every QPSK seed acquires at 10.9 dB and at 11.4 dB, and lower SNRs were not
+run. Three QPSK seeds needed one acquisition time-out at each SNR. At 16QAM no SNR was found at which
 every seed acquires, see ``doc/known_issues.rst``.
 
 ``sim-top_acq_seeds`` runs QPSK seeds 1 and 2 on the RTL. Both pass: 5,271
