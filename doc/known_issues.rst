@@ -62,10 +62,9 @@ Targets and conflicts
   target of every seed acquiring is missed. On seed 1 timing locks at clock
   509 and the equalizer reaches DD-LMS at clock 3,430, but the pilot searches
   never hold lock. The decision SNR of the last 300 pilot-unit blocks is
-  17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. No higher
-  SNR was run, so the lowest SNR at which all five 16QAM seeds acquire is not
-  known. QPSK acquires on all five seeds at 10.9 and 11.4 dB
-  (``make acq-sweep``).
+  17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. All five
+  seeds acquire at 21.0 dB, and no SNR between was run. QPSK acquires on all
+  five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
 - ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
   within the 0.5 dB target. From reset at 10.5 dB, which is about the
   chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed

@@ -584,10 +584,17 @@ outputs align with their own transmitted polarization at a BER below 1e-2.
      - 0
      - 9.6e-4 to 1.0e-3
      - ``acq-sweep-16qam``
+   * - 16QAM, 21.0 dB
+     - 5 of 5
+     - 1,644 to 3,354
+     - 0
+     - 2.7e-4 to 3.1e-4
+     - ``acq-sweep-16qam``
 
 Every QPSK seed acquires at 10.9 dB and at 11.4 dB, and lower SNRs were not
-run. Three QPSK seeds needed one acquisition time-out at each SNR. At 16QAM no SNR was found at which
-every seed acquires, see ``doc/known_issues.rst``.
+run. Three QPSK seeds needed one acquisition time-out at each SNR. At 16QAM
+two seeds fail at 19.4 dB (see ``doc/known_issues.rst``) and all five acquire
+at 21.0 dB, and no SNR between was run.
 
 ``sim-top_acq_seeds`` runs QPSK seeds 1 and 2 on the RTL. Both pass: 5,271
 and 5,272 beats bit-exact with the chain model, pilot lock held from clock

@@ -14,4 +14,4 @@ acq-sweep:
 	PYTHONPATH=dv $(PYTHON) -m tb.ber --acquire 11.4 --mod qpsk --snr 10.9 11.4 --seeds 5 --blocks 5000
 
 acq-sweep-16qam:
-	PYTHONPATH=dv $(PYTHON) -m tb.ber --acquire 19.4 --mod 16qam --snr 19.4 --seeds 5 --blocks 6000
+	PYTHONPATH=dv $(PYTHON) -m tb.ber --acquire 19.4 --mod 16qam --snr 19.4 21 --seeds 5 --blocks 6000

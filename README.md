@@ -92,7 +92,7 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR | +0.05 dB (twin 19.00 dB, chain 19.05 dB) | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
 | acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
-| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire | every seed | `acq-sweep-16qam` |
+| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB) | every seed | `acq-sweep-16qam` |
 | the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
