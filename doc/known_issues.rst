@@ -76,6 +76,19 @@ Targets and conflicts
   point and seeds 2 to 5 of the 100, 200 and 300 ppm points have run, and
   seeds 2 to 5 of the 400 and 500 ppm points have not.
 
+- 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
+  model) succeeds on seeds 2, 3 and 4 and fails on seeds 1 and 5, so the
+  target of every seed acquiring is missed. On seed 1 timing locks at clock
+  509 and the equalizer reaches DD-LMS at clock 3,430, but the pilot searches
+  never hold lock. The decision SNR of the last 300 pilot-unit blocks is
+  17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. All five
+  seeds acquire at 21.0 dB, and no SNR between was run. QPSK acquires on all
+  five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
+- ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
+  within the 0.5 dB target. From reset at 10.5 dB, which is about the
+  chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
+  that does not lock.
+
 Timing closure
 --------------
 
@@ -186,9 +199,16 @@ Verification gaps
   be wrong (``make sim-top_slip_qam``).
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
-- The loss-of-signal interrupt delay that ``test_top_frontend`` allows (a few
-  cycles) is the testbench's own. The accuracy of the monitor readings is
-  now stated in ``doc/interface.rst``.
+- ``test_top_frontend`` checks the monitor against the interface
+  specification's QPSK bounds, but on its own channel (1.5 T^2, a fixed
+  rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
+  scenario for which the bounds are stated. Its loss-of-signal bound (a few
+  cycles of interrupt delay) is the testbench's own.
+- The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
+  SNR at which every seed acquires is known only to be 10.9 dB or less.
+- ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
+  tests other than ``sim-tacq`` run without the acquisition time-out. The
+  top-level tests run with its reset value.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.

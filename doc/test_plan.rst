@@ -335,15 +335,40 @@ whole window, so a lost or repeated symbol also fails.
        1.1 and 0.92, phase 0.12 and -0.08 rad) in the channel, removed by the
        fractional deskew taps and the IQ stage: data equality after lock.
        ``SNAP_SNR`` follows ``SNAP_SIGNAL`` and ``SNAP_NOISE`` by the rule of
-       the register document and lies within 2 dB of the channel's 16 dB,
-       ``SNAP_FOE`` within 0.002/T of the offset and ``SNAP_TL_FREQ`` within
-       5 ppm of the rate. Then 200 blocks of silence in mid-traffic:
+       the register document. 1,000 cycles after the link is up the readings
+       must meet the QPSK bounds of the interface specification's monitor
+       accuracy table: ``SNAP_SNR`` from 2.5 dB below to 0.75 dB above the
+       channel's 16 dB and within 0.75 dB of the decision-point SNR R fitted
+       on the last 64 pilot-unit blocks before the snapshot (from
+       ``10 log10(R)`` down and ``10 log10(1 + R)`` up), ``SNAP_FOE`` within
+       0.003/T of the offset and
+       ``SNAP_TL_FREQ`` within 10 ppm of the rate. Then 200 blocks of
+       silence in mid-traffic:
        ``STATUS.LOS``, ``SNAP_FE.LOS`` and ``IRQ_STATUS.LOS`` set, ``irq_o``
        rising 25 cycles after the first silent block (hold of 16) within a
        few cycles of register delay, AGC gains held, LOS cleared after the
        signal returns, lock again without any register access, data
-       equality, one LOS entry in ``SNAP_EVENTS`` and the same latency. The
-       bounds are the test's own, because the specifications give none.
+       equality, one LOS entry in ``SNAP_EVENTS`` and the same latency.
+   * - ``sim-top_acq_noisy``
+     - ``test_top_acq_noisy``
+     - No register write after reset, so the CD stays in bypass and the
+       channel has no dispersion. The channel is at -3 dB SNR for 1.5 times
+       the reset ``TL_ACQ.TIMEOUT`` (at least 1,500 clocks) and at 16 dB after
+       that. The test only reads: both pilot locks in ``tuser`` and
+       ``STATUS.CPR_LOCK_X`` and ``CPR_LOCK_Y`` must hold over two polls of
+       128 cycles, then a window of output must equal the transmitted bits.
+       A snapshot after that check must show timing lock, both pilot locks,
+       DD-LMS and at least one acquisition time-out in ``SNAP_EVENTS``.
+       Finally the whole run, time-outs included, is compared with the chain
+       model bit for bit as in ``sim-top_bittrue``.
+   * - ``sim-top_acq_seeds`` (long)
+     - ``test_top_acq_operating_seed1``, ``_seed2``
+     - QPSK at 11.4 dB from reset, with no higher-SNR phase, on the channel
+       of the BER setting, brought up as the interface specification states
+       (CD set, commit with swap, relock, every other field at reset). 5,000
+       cycles are recorded and the whole chain is compared with the chain
+       model bit for bit, every unit boundary and every beat. The output must
+       then acquire by the rule of the acquisition sweep below.
    * - ``sim-regs_strobe``
      - ``test_regs_strobes``
      - All 16 byte-strobe patterns on a full-width register, and a commit
@@ -368,12 +393,21 @@ The BER setting is that of the whole-chain target: ``beta2*L`` = 4.0 T^2
 (a spread of 60 of the 64 overlap samples over the signal band), 300 ppm, a
 random rotation and random principal states, a DGD of T/4, an offset of
 0.001/T with the estimator on, and Wiener phase noise of 2e-5/T (QPSK) or
-5e-6/T (16QAM). The loops acquire at 16 dB (QPSK) or 24 dB (16QAM) for the
-first 1,500 or 2,500 ADC clocks, and errors are counted from 300 clocks later
-on data symbols only, on both polarizations, with both pilot locks held
-throughout. QPSK runs 32 CMA updates per phase, 16QAM 128 per phase with a
-fixed-length X-only phase, 64 RDE updates and an estimator window of 2^6
-blocks with an average of 2^-5. The register reset values hold otherwise.
+5e-6/T (16QAM). Each point starts from reset at its own SNR and is brought up
+as for the acquisition sweep above, so the blind phases run at their reset
+lengths and 16QAM takes the bring-up's fixed-length X-only phase and its
+estimator window of 2^6 blocks with an average of 2^-5. Errors are counted on
+data symbols only, on both polarizations, from 300 clocks after both pilot
+locks are held to the end of the run (6,000 clocks for QPSK, 7,000 for
+16QAM), and not before clock 1,500 (QPSK) or 2,500 (16QAM). The twin has no
+acquisition and counts from the same clock as before. ``make ber-sweep
+ACQ_SNR=16`` gives the second column, where the loops first acquire at 16 dB
+for 1,500 or 2,500 clocks and errors are counted from 300 clocks later with
+both pilot locks held throughout.
+
+The test ``test_top_ber`` keeps the earlier setting (acquisition at 16 dB or
+24 dB, 32 CMA updates per phase for QPSK, and 128 per phase with 64 RDE
+updates for 16QAM).
 
 The sweep runs on the bit-true chain model, whose bit-exactness with the RTL
 at this setting ``test_ber_setting_bittrue`` checks, and on the float twin
@@ -389,24 +423,33 @@ between the two sweep points around it.
      - penalty
      - target
      - make target
-   * - QPSK (3 seeds, about 800,000 bits per point)
-     - 11.61 dB
-     - 11.38 dB
-     - -0.23 dB
+   * - QPSK (3 seeds, about 1,500,000 bits per twin point)
+     - 10.82 dB
+     - 10.53 dB
+     - -0.29 dB
      - 0.5 dB
      - ``ber-sweep``
-   * - 16QAM (2 seeds, about 1,600,000 bits per point)
-     - 18.97 dB
-     - 19.37 dB
-     - 0.40 dB
+   * - 16QAM (2 seeds, 1,250,000 to 2,100,000 bits per point)
+     - 19.00 dB
+     - 19.05 dB
+     - 0.05 dB
      - 1.0 dB
      - ``ber-sweep-16qam``
 
-Every point near 1e-3 holds 300 or more errors. The twin's QPSK point at
-11.5 dB (1.26e-3) lies above its 11.0 dB point (1.28e-3) within the spread
-of one seed, so its crossing, and the penalty, carry about 0.3 dB of
-uncertainty. Between the two sweep points of 11.0 and 12.0 dB alone the
-twin would cross at 11.25 dB and the penalty would be 0.13 dB.
+The QPSK points are 10.0, 10.5 and 11.0 dB for the twin (2.6e-3, 1.4e-3 and
+8.3e-4) and 10.5, 11.0 and 11.5 dB for the chain (1.0e-3, 7.3e-4 and
+4.1e-4). At 10.5 dB seed 3 of the chain never holds pilot lock, so that point
+counts the two other seeds alone (295 errors in 288,284 bits, locked late),
+and ``make ber-sweep`` fails for the lost seed. The chain's crossing rests on
+that point and carries its uncertainty. As in the earlier sweep with a 16 dB
+acquisition, the chain crosses below the twin.
+
+The 16QAM points are 18.5, 19.0 and 19.5 dB for the twin (1.5e-3, 1.0e-3 and
+6.5e-4) and 19.0, 19.5 and 20.0 dB for the chain (1.0e-3, 8.2e-4 and
+6.0e-4), with both seeds locked at every point. The sweeps with a 16 dB or
+24 dB acquisition (``ACQ_SNR``) were not run again at this setting. Before
+the bring-up lengths, the time-out and the CPR aid they gave -0.23 dB (QPSK)
+and 0.40 dB (16QAM).
 
 The 16QAM and BER tests gave these results on the simulator of record (test
 time as the simulator reports it, on a loaded machine):
@@ -422,9 +465,10 @@ time as the simulator reports it, on a loaded machine):
        cycles after the commit; both mode changes at latency 139)
      - 118 s
    * - ``sim-top_ber``
-     - 3 of 3 pass (1,875 beats bit-exact; twin 1.1e-3 at 11.0 dB against
-       6.9e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.9e-4 at 20.0 dB)
-     - 416 s
+     - 3 of 3 pass (1,873 beats bit-exact with the acquisition time-out and
+       the CPR aid at their reset values; twin 1.1e-3 at 11.0 dB against
+       6.8e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.8e-4 at 20.0 dB)
+     - 585 s
    * - ``sim-top_qam96``
      - 2 of 2 pass (19,200 16QAM symbols per polarization equal, lock 1,776
        cycles after the commit; both mode changes at latency 130)
@@ -505,6 +549,77 @@ streams, the error bound of the bit-true chain against the twin:
 The shortfall grows with the SNR, as the fixed-point noise floor of the chain
 shows once the channel noise falls below it.
 
+Acquisition at the operating SNR
+--------------------------------
+
+``make acq-sweep`` and ``make acq-sweep-16qam`` start the bit-true chain model
+from reset at the SNR of BER 1e-3 alone, with no higher-SNR phase, on five
+seeds per format. The channel is that of the BER setting below. The register
+block gives the writes of the interface specification's bring-up (CD set,
+commit with swap, relock, and for 16QAM the three format registers), so the
+blind phases run at their reset lengths (256 X-only and 256 joint CMA
+updates, 256 RDE updates) and the acquisition time-out and the CPR aid are
+at their reset values. A run lasts 5,000 (QPSK) or 6,000 (16QAM) clocks. It
+acquires when both pilot searches hold lock from some cycle to the end, and
+in the part from 300 clocks after that cycle (at least 1,000 clocks) both
+outputs align with their own transmitted polarization at a BER below 1e-2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format and SNR
+     - seeds acquired
+     - pilot lock held from (clock)
+     - time-outs
+     - BER after lock
+     - make target
+   * - QPSK, 10.9 dB
+     - 5 of 5
+     - 1,810 to 3,661
+     - 0 or 1
+     - 8.3e-4 to 1.3e-3
+     - ``acq-sweep``
+   * - QPSK, 11.4 dB
+     - 5 of 5
+     - 1,258 to 3,047
+     - 0 or 1
+     - 4.8e-4 to 7.0e-4
+     - ``acq-sweep``
+   * - 16QAM, 19.4 dB
+     - 3 of 5 (seeds 1 and 5 fail)
+     - 1,994 to 3,220
+     - 0
+     - 9.6e-4 to 1.0e-3
+     - ``acq-sweep-16qam``
+   * - 16QAM, 21.0 dB
+     - 5 of 5
+     - 1,644 to 3,354
+     - 0
+     - 2.7e-4 to 3.1e-4
+     - ``acq-sweep-16qam``
+
+Every QPSK seed acquires at 10.9 dB and at 11.4 dB, and lower SNRs were not
+run. Three QPSK seeds needed one acquisition time-out at each SNR. At 16QAM
+two seeds fail at 19.4 dB (see ``doc/known_issues.rst``) and all five acquire
+at 21.0 dB, and no SNR between was run.
+
+``sim-top_acq_seeds`` runs QPSK seeds 1 and 2 on the RTL. Both pass: 5,271
+and 5,272 beats bit-exact with the chain model, pilot lock held from clock
+2,662 and 1,610, then 4.3e-4 and 5.5e-4 BER (1,610 s for both seeds on a
+loaded machine). Their bring-up over APB ends about 410 clocks after reset,
+against 168 in the model sweep's register outputs, so their clocks are not
+those of the table.
+
+``sim-top_acq_noisy`` passes: with two acquisition time-outs counted, pilot
+and CPR lock confirmed over two polls 1,454 clocks after the channel cleared,
+19,200 symbols per polarization equal, and 3,495 beats bit-exact with the
+chain model (523 s).
+
+``sim-top_frontend`` passes with the monitor bounds of the interface
+specification: ``SNAP_SNR`` 14.25 dB on both polarizations against R of
+14.20 and 14.28 dB, ``SNAP_FOE`` 0.00085/T against 0.001/T, and
+``SNAP_TL_FREQ`` 300.8 ppm against 300 ppm.
+
 Run time
 --------
 
@@ -553,6 +668,17 @@ outcome against the transmitted data or the channel's true timing.
        count rule of the specification puts them for the recorded lock, at
        -3 dB at least one falls before the clear, and the loop locks after its
        last restart, holds lock and meets the timing checks.
+   * - ``sim-tacq``, ``sim-tacq96``
+     - The acquisition time-out, with ``acq_restart`` and lock against the
+       model in every cycle beside the checks of ``sim-tlock``. On noise the
+       pulses come exactly ``T + 1`` cycles apart, and once a 300 ppm signal
+       appears the loop locks within 20,000 symbols of the last restart and
+       no pulse follows. A lock lost on a vanished signal starts nothing, and
+       a later restart gives one pulse exactly ``T + 1`` cycles after it.
+       Invalid CD cycles, a restart held for 40 cycles, a restart in the
+       cycle of a pulse and a commit that lowers ``T`` below the count: each
+       pulse must follow exactly ``T`` counted blocks, and the lowered ``T``
+       times out on the next block.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one

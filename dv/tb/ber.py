@@ -7,7 +7,7 @@ import numpy as np
 from chan import channel
 from model import cpr, float_chain
 from model.chain import ChainModel, config_from_word
-from tb import check
+from tb import check, regs
 from tb.bus import pack_struct, pkg_structs
 
 COEF_W = 16
@@ -42,6 +42,13 @@ def qam16_setting(s):
                    acq_snr_db=24.0, acq_blocks=2500)
 
 
+def bring_up_setting(s):
+    """The blind phases at their reset lengths, which the interface specification's bring-up keeps."""
+    reset = regs.reset_values(s.p)[0]
+    cma = reset[regs.EQ_CMA_LEN][0]
+    return replace(s, cma_x=cma & 0xFFFF, cma_xy=cma >> 16, rde=reset[regs.EQ_RDE_LEN][0])
+
+
 def channel_config(s):
     return channel.ChannelConfig(p=s.p, mod=s.mod, spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm,
                                  rotation="random", psp="random", dgd=s.dgd, freq_offset=s.freq_offset,
@@ -57,12 +64,14 @@ def unit_fields(s, mod):
     does not separate a converged output from the saddle reliably.
     """
     small = s.p == 32
+    reset = regs.reset_values(s.p)[0]
     fields = {
         "fe": dict(dc_en=1, dc_shift=4, agc_en=1, agc_target=32768, agc_shift=4, iq_shift=6, los_low=64,
                    los_high=128, los_hold=16),
         "cd": dict(bypass=0, bank=1),
         "tl": dict(acq_en=1, acq_log2=7 if small else 6, kp_shift=8 if small else 11, ki_shift=7 if small else 10,
-                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128),
+                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128,
+                   acq_timeout=reset[regs.TL_ACQ][0]),
         "eq": dict(dd_en=1, mu_cma_shift=12, mu_dd_shift=12, cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy,
                    mu_rde_shift=13, rde_updates=s.rde, conv_thresh=4096, conv_count=8, corr_thresh=32768),
         "foe": dict(en=1, win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift),
@@ -178,6 +187,52 @@ def bit_true_ber(s):
     return count_errors(beats, chan_out, s, 2 if s.mod == "qpsk" else 4)
 
 
+ACQ_BER_LIMIT = 1e-2  # above this a run that keeps pilot lock has locked onto the wrong signal
+ACQ_MEASURE = 1000  # cycles at least in the measured part of an acquisition run
+ACQ_TAIL = 300  # pilot-unit blocks at the end whose decision SNR is reported
+EQ_DD_MODE = 3  # DD-LMS error on the equalizer sideband
+
+
+def held_lock(beats, chan_out, s):
+    """Cycle from which both pilot searches hold lock to the end, and the bit errors that follow it.
+
+    The errors are counted from settle cycles after that cycle, or after acq_blocks if later, and
+    only when at least ACQ_MEASURE cycles remain.
+    """
+    lock = np.array([(b["tuser"] >> (2 * s.p + 2)) & 3 == 3 for b in beats], dtype=bool)
+    dropped = np.flatnonzero(~lock)
+    held = dropped[-1] + 1 if dropped.size else 0
+    pilot = beats[held]["cycle"] if held < len(beats) else None
+    if pilot is None or pilot + s.settle + ACQ_MEASURE > beats[-1]["cycle"]:
+        return pilot, None
+    measured = replace(s, acq_blocks=max(s.acq_blocks, pilot))
+    return pilot, count_errors(beats, chan_out, measured, 2 if s.mod == "qpsk" else 4)
+
+
+def bit_true_ber_held(s):
+    chan_out, beats, _ = run_bit_true(s)
+    return held_lock(beats, chan_out, s)[1]
+
+
+def acquisition(s):
+    """Timing and pilot lock cycles and the measured part's bit errors of one run of the bit-true chain.
+
+    A run acquires when both pilot searches hold lock to the end and, in the measured part, both
+    outputs align with their own transmitted polarization at a BER below ACQ_BER_LIMIT.
+    """
+    chan_out, beats, trace = run_bit_true(s)
+    tl = np.flatnonzero(trace["tl"]["lock"])
+    pilot, counted = held_lock(beats, chan_out, s)
+    acquired = counted is not None and counted[0] <= ACQ_BER_LIMIT * counted[1]
+    dd = [c for c, r in enumerate(trace.get("eq", [])) if r["valid"] and r["mode"] == EQ_DD_MODE]
+    tail = trace.get("pilot", [])[-ACQ_TAIL:]
+    snr = [decision_snr(np.concatenate([np.asarray(r[pol][0]) + 1j * np.asarray(r[pol][1]) for r in tail]),
+                        s.mod, 512.0) if tail else None for pol in ("x", "y")]
+    return {"acquired": acquired, "tl_lock": int(tl[0]) if tl.size else None, "pilot_lock": pilot,
+            "errors": counted, "restarts": int(trace["tl"]["restarts"]), "dd": dd[0] if dd else None,
+            "snr": snr}
+
+
 def bit_true_snr(s):
     """Decision SNR of the pilot-unit output in the measured part, both polarizations."""
     _, beats, trace = run_bit_true(s)
@@ -218,17 +273,42 @@ def snr_at(points, target=1e-3):
 
 
 def sweep(s, snrs, seeds, runner):
-    points = []
+    """BER points over the seeds; a seed that does not lock or align is left out and listed."""
+    points, lost = [], []
     for snr in snrs:
         errors, bits = 0, 0
         for seed in seeds:
             got = runner(replace(s, snr_db=snr, seed=seed))
             if got is None:
-                raise RuntimeError(f"no lock or alignment at {snr} dB, seed {seed}")
+                lost.append((snr, seed))
+                print(f"  {snr:5.2f} dB seed {seed}: no lock or alignment", flush=True)
+                continue
             errors, bits = errors + got[0], bits + got[1]
         points.append((snr, (errors, bits)))
         print(f"  {snr:5.2f} dB  {errors:6d} errors in {bits:8d} bits  BER {errors / max(bits, 1):.3e}", flush=True)
-    return points
+    return points, lost
+
+
+def acquisition_sweep(s, snrs, seeds, target):
+    """Every seed from reset at each SNR; the lowest SNR at which all of them acquire."""
+    lowest = None
+    for snr in snrs:
+        good = 0
+        for seed in seeds:
+            got = acquisition(replace(s, snr_db=snr, acq_snr_db=None, seed=seed))
+            errors = got["errors"]
+            ber = f"{errors[0] / errors[1]:.2e}" if errors else "-"
+            tail = ", ".join("-" if v is None else f"{v:.1f}" for v in got["snr"])
+            print(f"  {snr:5.2f} dB seed {seed}: {'acquired' if got['acquired'] else 'FAILED  '}  timing lock "
+                  f"{got['tl_lock']}, restarts {got['restarts']}, DD-LMS from {got['dd']}, pilot lock held from "
+                  f"{got['pilot_lock']}, BER {ber}, final decision SNR {tail} dB", flush=True)
+            good += got["acquired"]
+        print(f"  {snr:5.2f} dB: {good} of {len(seeds)} seeds acquired", flush=True)
+        if good == len(seeds) and lowest is None:
+            lowest = snr
+    print(f"lowest SNR at which every seed acquired: {lowest}")
+    if lowest is None or lowest > target:
+        raise SystemExit(f"not every seed acquired at {target} dB")
 
 
 def main():
@@ -239,14 +319,21 @@ def main():
     parser.add_argument("--seeds", type=int, default=2)
     parser.add_argument("--snr", type=float, nargs="+", required=True)
     parser.add_argument("--twin-snr", type=float, nargs="+", help="SNR points of the float twin, if not --snr")
+    parser.add_argument("--acq-snr", type=float, help="SNR of the first acq_blocks clocks (default: the point's own)")
     parser.add_argument("--limit", type=float, help="penalty limit in dB (required for the BER sweep)")
     parser.add_argument("--decision", action="store_true", help="decision SNR of both chains at each SNR")
+    parser.add_argument("--acquire", type=float, metavar="TARGET",
+                        help="acquisition from reset at each SNR alone; fail unless every seed acquires at TARGET")
     args = parser.parse_args()
     s = Setting(p=args.p, mod=args.mod, blocks=args.blocks)
     if args.mod != "qpsk":
         s = qam16_setting(s)
     seeds = range(1, args.seeds + 1)
     start = time.time()
+    if args.acquire is not None:
+        acquisition_sweep(bring_up_setting(s), sorted(args.snr), seeds, args.acquire)
+        print(f"({time.time() - start:.0f} s)")
+        return
     if args.decision:
         worst = 0.0
         for snr in args.snr:
@@ -262,16 +349,24 @@ def main():
         return
     if args.limit is None:
         raise SystemExit("--limit is required for the BER sweep")
-    print("floating-point twin")
-    twin = snr_at(sweep(s, args.twin_snr or args.snr, seeds, float_ber))
-    print("bit-true chain model")
-    chain = snr_at(sweep(s, args.snr, seeds, bit_true_ber))
+    s = replace(bring_up_setting(s), acq_snr_db=args.acq_snr)
+    acq = "the point's own SNR" if s.acq_snr_db is None else f"{s.acq_snr_db} dB"
+    print(f"floating-point twin, acquisition at {acq}")
+    points, twin_lost = sweep(s, args.twin_snr or args.snr, seeds, float_ber)
+    twin = snr_at(points)
+    print(f"bit-true chain model, acquisition at {acq}")
+    points, lost = sweep(s, args.snr, seeds, bit_true_ber if s.acq_snr_db else bit_true_ber_held)
+    chain = snr_at(points)
     print(f"SNR at BER 1e-3: twin {twin}, bit-true {chain} ({time.time() - start:.0f} s)")
+    if lost or twin_lost:
+        print(f"left out for no lock or alignment (dB, seed): bit-true {lost}, twin {twin_lost}")
     if twin is None or chain is None:
         raise SystemExit("BER 1e-3 not bracketed by the sweep")
     print(f"penalty {chain - twin:.2f} dB, limit {args.limit} dB")
     if chain - twin > args.limit:
         raise SystemExit("penalty above the limit")
+    if lost or twin_lost:
+        raise SystemExit("some seeds did not lock")
 
 
 if __name__ == "__main__":
