@@ -141,8 +141,8 @@ def reset_values(p):
         EQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
         EQ_RDE_LEN: (256, 0xFFFF),
         EQ_CORR: (32768, 0xFFFF),
-        CPR_AID: (fields(en=(1, 0), shift=(4, 4), count=(16, 8), thresh=(64, 16)), 0xFFFFFFF1),
-        CPR_NOLOCK: (0, 0xFFFF),
+        CPR_AID: (fields(en=(1, 0), shift=(3, 4), count=(16, 8), thresh=(1049, 16)), 0xFFFFFFF1),
+        CPR_NOLOCK: (1536, 0xFFFF),
         TL_ACQ: (1024 if small else 384, 0xFFFF),
         IRQ_ENABLE: (0, 0x1F),
     }
