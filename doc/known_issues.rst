@@ -134,9 +134,9 @@ Design limits
   is about 100 samples, longer than the 64-sample overlap, and out-of-band
   noise wraps around into lanes 9 to 17. A coefficient set cut off outside the
   signal band avoids it. The 16QAM top test runs at 2.5 T^2.
-- Large-build timing margin is thin: about 0.020 UI worst RMS error at 100 ppm
-  in model sweeps, and lock detection after 17,472 symbols against the 20,000
-  limit.
+- Large-build timing margin is thin. In ``make timing-sweep96`` lock took up
+  to 19,387 symbols at 500 ppm against the 20,000-symbol limit, and the lock
+  detector reports lock after about 17,470 symbols.
 - The NCO step is at least 1, so a far end at or faster than the nominal rate
   sits on the zero clamp.
 - Timing acquisition needs the dispersion compensated. After reset the CD unit

@@ -192,22 +192,29 @@ Both tests fail on the pole described above and are listed as known failures
 Timing recovery
 ---------------
 
-``make timing-sweep`` closes the interpolator, EB and timing loop
-(``svl_timing_tb``) on the channel model at 12 dB SNR with the dispersion
-compensated (the stimulus carries none, which is what the CD unit leaves) and
-the loop at ``acq_log2`` 7, ``kp_shift`` 8 and ``ki_shift`` 6, its reset values
-when the sweep ran. The reset ``ki_shift`` is now 7, and a one-seed pass of the
-grid at that value is given below the table. The far end runs 100 to 500 ppm below nominal
-with sinusoidal timing jitter of 0.05 UI peak at 100 kHz and 0.05 UI x
-(100 kHz / fj) above, at fj = 100 kHz, 1 MHz and 3 MHz. Every point runs five
-seeds of 200,000 symbols. Every run is also checked bit for bit against the
-closed-loop model. Lock is the first EB block after which the RMS error of
-the symbol centres against the channel's true timing phase, over a sliding
-window of 512 symbols, stays below 0.05 UI. No sample may be lost or
-repeated after lock: the symbol index of every EB centre after lock must step
-by one, and the EB counters must equal the samples written and read.
+``make timing-sweep`` (small build) and ``make timing-sweep96`` (large build)
+close the interpolator, EB and timing loop (``svl_timing_tb``) on the channel
+model at 12 dB SNR with the dispersion compensated (the stimulus carries none,
+which is what the CD unit leaves). The loop runs at its reset values,
+``acq_log2`` 7, ``kp_shift`` 8 and ``ki_shift`` 7 in the small build and
+``acq_log2`` 6, ``kp_shift`` 11 and ``ki_shift`` 10 in the large build, with the
+acquisition time-out off. The far end runs 100 to 500 ppm below nominal with
+sinusoidal timing jitter of 0.05 UI peak at 100 kHz and 0.05 UI x
+(100 kHz / fj) above, at fj = 100 kHz, 1 MHz and 3 MHz. Every run covers
+200,000 symbols and is also checked bit for bit against the closed-loop model.
+Lock is the first EB block after which the RMS error of the symbol centres
+against the channel's true timing phase, over a sliding window of 512
+symbols, stays below 0.05 UI. No sample may be lost or repeated after lock:
+the symbol index of every EB centre after lock must step by one, and the EB
+counters must equal the samples written and read.
 
-.. list-table:: Timing recovery, ``make timing-sweep`` (small build, 200,000 symbols a seed)
+Small build
+~~~~~~~~~~~
+
+The small-build grid runs 100, 200, 300, 400 and 500 ppm on five seeds. It
+last ran in full at ``ki_shift`` 6, the reset value of that time:
+
+.. list-table:: Timing recovery at ``ki_shift`` 6, ``make timing-sweep`` (small build, 200,000 symbols a seed)
    :header-rows: 1
 
    * - ppm below nominal
@@ -323,22 +330,215 @@ by one, and the EB counters must equal the samples written and read.
      - 0.0100 UI
      - 0
 
-Every point meets the targets: lock within 20,000 symbols, no sample lost or
-repeated, and an RMS timing error of 2% UI or less. The worst lock took
-12,512 symbols and the worst RMS error was 1.40% UI. The four older points of
-the same target (``test_sweep_*``) are kept. One of them,
-``test_sweep_300ppm_fast_jitter``, applies 0.05 UI at about 1 MHz, ten times
-the jitter the requirement asks for at that rate, and fails as listed in the
-known failures.
-
-With the current reset ``ki_shift`` of 7, seed 1 of every grid point
+At the current reset ``ki_shift`` of 7, seed 1 of every grid point
 (``COCOTB_TEST_FILTER='test_grid_.*_seed1$' make timing-sweep``) locked within
 8,894 symbols, lost or repeated no sample, and kept the RMS error at or below
-1.09% UI. The other four seeds were not run at that value.
+1.09% UI. Seeds 2 to 5 were then run at 100, 200 and 300 ppm
+(``COCOTB_TEST_FILTER='test_grid_.*_seed[2-5]$' make timing-sweep``, stopped
+after 300 ppm for lack of time). The 400 and 500 ppm points have not run seeds
+2 to 5 at ``ki_shift`` 7, apart from seed 5 at 500 ppm and 3 MHz.
 
-``make sim-timing_targets`` runs one seed of 40,000 symbols at 500 ppm and
-100 kHz, at 100 ppm and 1 MHz and at 300 ppm and 3 MHz in CI with the same
-checks.
+.. list-table:: Timing recovery at ``ki_shift`` 7, ``make timing-sweep`` (small build, 200,000 symbols a seed)
+   :header-rows: 1
+
+   * - ppm below nominal
+     - fj
+     - jitter (UI peak)
+     - seeds
+     - worst lock (symbols)
+     - worst RMS error after lock
+     - samples lost or repeated
+   * - 100
+     - 100 kHz
+     - 0.0500
+     - 2 to 5
+     - 9,280
+     - 0.0100 UI
+     - 0
+   * - 100
+     - 1 MHz
+     - 0.0050
+     - 2 to 5
+     - 9,248
+     - 0.0109 UI
+     - 0
+   * - 100
+     - 3 MHz
+     - 0.0017
+     - 2 to 5
+     - 9,216
+     - 0.0101 UI
+     - 0
+   * - 200
+     - 100 kHz
+     - 0.0500
+     - 2 to 5
+     - 11,072
+     - 0.0081 UI
+     - 0
+   * - 200
+     - 1 MHz
+     - 0.0050
+     - 2 to 5
+     - 7,935
+     - 0.0090 UI
+     - 0
+   * - 200
+     - 3 MHz
+     - 0.0017
+     - 2 to 5
+     - 7,871
+     - 0.0080 UI
+     - 0
+   * - 300
+     - 100 kHz
+     - 0.0500
+     - 2 to 5
+     - 9,919
+     - 0.0073 UI
+     - 0
+   * - 300
+     - 1 MHz
+     - 0.0050
+     - 2 to 5
+     - 10,303
+     - 0.0086 UI
+     - 0
+   * - 300
+     - 3 MHz
+     - 0.0017
+     - 2 to 5
+     - 9,951
+     - 0.0075 UI
+     - 0
+   * - 500
+     - 3 MHz
+     - 0.0017
+     - 5
+     - 8,382
+     - 0.0077 UI
+     - 0
+
+Every run at ``ki_shift`` 7 meets the targets. The worst lock took 11,072
+symbols and the worst RMS error was 1.09% UI.
+
+The four older points of the same target (``test_sweep_*``) are kept and
+were not rerun. One of them, ``test_sweep_300ppm_fast_jitter``, applies
+0.05 UI at about 1 MHz, ten times the jitter the requirement asks for at that
+rate, and fails as listed in the known failures.
+
+Large build
+~~~~~~~~~~~
+
+The large-build grid runs 100, 300 and 500 ppm on three seeds (``make
+timing-sweep96``, run as its 100 and 300 ppm half and its 500 ppm half with
+``COCOTB_TEST_FILTER``).
+
+.. list-table:: Timing recovery, ``make timing-sweep96`` (large build, 200,000 symbols a seed)
+   :header-rows: 1
+
+   * - ppm below nominal
+     - fj
+     - jitter (UI peak)
+     - seeds
+     - worst lock (symbols)
+     - worst RMS error after lock
+     - samples lost or repeated
+   * - 100
+     - 100 kHz
+     - 0.0500
+     - 1 to 3
+     - 16,319
+     - 0.0068 UI
+     - 0
+   * - 100
+     - 1 MHz
+     - 0.0050
+     - 1 to 3
+     - 15,935
+     - 0.0080 UI
+     - 0
+   * - 100
+     - 3 MHz
+     - 0.0017
+     - 1 to 3
+     - 16,223
+     - 0.0070 UI
+     - 0
+   * - 300
+     - 100 kHz
+     - 0.0500
+     - 1 to 3
+     - 14,301
+     - 0.0078 UI
+     - 0
+   * - 300
+     - 1 MHz
+     - 0.0050
+     - 1 to 3
+     - 14,877
+     - 0.0082 UI
+     - 0
+   * - 300
+     - 3 MHz
+     - 0.0017
+     - 1 to 3
+     - 12,285
+     - 0.0078 UI
+     - 0
+   * - 500
+     - 100 kHz
+     - 0.0500
+     - 1 to 3
+     - 19,003
+     - 0.0062 UI
+     - 0
+   * - 500
+     - 1 MHz
+     - 0.0050
+     - 1 to 3
+     - 19,387
+     - 0.0075 UI
+     - 0
+   * - 500
+     - 3 MHz
+     - 0.0017
+     - 1 to 3
+     - 19,003
+     - 0.0065 UI
+     - 0
+
+Every point meets the targets. The worst lock took 19,387 symbols, at
+500 ppm, which leaves little of the 20,000-symbol limit, and the worst RMS
+error was 0.82% UI.
+
+CI runs one seed of 40,000 symbols at 500 ppm and 100 kHz, at 100 ppm and
+1 MHz and at 300 ppm and 3 MHz in each build with the same checks
+(``make sim-timing_targets`` and ``make sim-timing_targets96``).
+
+.. list-table:: CI timing points, one seed of 40,000 symbols
+   :header-rows: 1
+
+   * - point
+     - small build lock (symbols)
+     - small build RMS error
+     - large build lock (symbols)
+     - large build RMS error
+   * - 500 ppm, 100 kHz
+     - 7,358
+     - 0.0093 UI
+     - 11,227
+     - 0.0055 UI
+   * - 100 ppm, 1 MHz
+     - 8,320
+     - 0.0095 UI
+     - 11,039
+     - 0.0059 UI
+   * - 300 ppm, 3 MHz
+     - 8,319
+     - 0.0070 UI
+     - 11,229
+     - 0.0111 UI
 
 Latency
 -------
