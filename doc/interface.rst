@@ -175,8 +175,8 @@ Every other field keeps its reset value. In particular the blind phases keep
 their reset lengths (``EQ_CMA_LEN`` 256 X-only and 256 joint updates,
 ``EQ_RDE_LEN`` 256). The link is up when a snapshot shows ``SNAP_TL.LOCK``,
 both locks of ``SNAP_PILOT`` and DD-LMS (state 2) in ``SNAP_EQ``. For 16QAM
-the equalizer reaches DD-LMS about 3,400 cycles after the relock at P = 32,
-and pilot lock is usually found earlier, in joint CMA or RDE.
+the equalizer reaches DD-LMS about 3,300 cycles after the relock at P = 32,
+and pilot lock is usually found earlier, in joint CMA.
 
 We keep the 16QAM values for these reasons:
 
@@ -186,8 +186,70 @@ We keep the 16QAM values for these reasons:
 - The fourth-power offset estimate is noisier on 16QAM than on QPSK, so it
   takes the longer window and the slower average.
 - Shorter blind phases (128 X-only and joint CMA updates and 64 RDE updates)
-  leave seed 5 of the BER scenario with an unusable equalizer (decision SNR
-  11.8 dB at 30 dB).
+  leave seed 5 of the BER scenario with an unusable equalizer, as the
+  findings of ``doc/test_plan.rst`` show.
+
+We check the bring-up from reset with the channel at one SNR from the first
+block, with no acquisition phase at a higher SNR. The model runs take the BER
+scenario's channel (4.0 T^2 of dispersion) and the RTL runs the ``sim-top_qam``
+scenario (2.5 T^2), both with 300 ppm, a quarter symbol of DGD, random
+rotation and PSP, an offset of 0.001/T and Wiener phase noise. A seed is
+usable when both pilot locks hold through the last 1,000 cycles of the run
+and those cycles reach a decision SNR of at least 20 dB with a BER of at most
+1e-4 at 30 dB. At the SNR of BER 1e-3 the marks are 9.5 dB (QPSK) or 16 dB
+(16QAM) and a BER of at most 3e-3.
+The RTL test asks for lock within 8,000 cycles of the commit and then for
+600 cycles of hard decisions equal to the transmitted bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - build
+     - SNR
+     - seeds
+     - result
+   * - ``startup-16qam``
+     - P = 32, chain model
+     - 30 dB
+     - 1 to 20
+     - 19 usable (decision SNR 21.75 to 22.33 dB, BER 2e-5 or less).
+       Seed 16 reaches 21.41 dB but shows a BER of 1.1e-3 from carrier
+       slips.
+   * - ``sim-top_qam_seeds``
+     - P = 32, RTL
+     - 30 dB
+     - 1 to 5
+     - 5 of 5 pass, locked 3,590 cycles after the commit
+   * - ``startup-16qam96``
+     - P = 96, chain model
+     - 30 dB
+     - 1 to 5
+     - 5 of 5 usable (decision SNR 23.56 to 23.74 dB, BER 4e-6 or less),
+       DD-LMS from cycle 3,558, pilot lock found and lost one to three times
+       before it holds
+   * - ``startup-ber-qpsk``
+     - P = 32, chain model
+     - 11.4 dB
+     - 1 to 5
+     - 0 of 5 usable. Pilot lock is found between cycles 1,260 and 2,648
+       and lost four to six times, with a decision SNR near 10 dB.
+   * - ``startup-ber-16qam``
+     - P = 32, chain model
+     - 19.4 dB
+     - 1 to 5
+     - 0 of 5 usable. Pilot lock is found between cycles 1,774 and 3,008
+       and lost one to five times.
+
+Every run includes the CPR frequency aid and the timing acquisition time-out
+at their reset values. With the carrier recovery model as it was before the
+frequency aid, and nothing else changed, seed 16 of
+``startup-16qam`` is usable (BER 7.9e-6) and all five seeds of
+``startup-ber-qpsk`` are usable (decision SNR 10.17 to 10.98 dB, BER 4.4e-4
+to 1.6e-3), as are all five of ``startup-ber-16qam`` (decision SNR 17.06 to
+17.15 dB, BER 8.3e-4 to 1.0e-3). The failures are listed in
+``doc/known_issues.rst``.
+``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in CI.
 
 Loss of signal
 --------------
@@ -356,7 +418,74 @@ read 0 and the reading ends at about 3,900 ppm.
 These bounds were checked on the bit-true chain model with
 ``make monitor-accuracy``, which runs the points in the table below and fails
 on any reading outside them. The loops acquire at 16 dB (QPSK) or 24 dB
-(16QAM) for the first half of each run, and the last 1,500 cycles are read.
+(16QAM) for the first half of each run, and the last 1,500 cycles are read,
+every 50 cycles for the SNR and every cycle for the other two. The run used
+the carrier recovery model without the frequency aid. With the aid, the two
+QPSK points at 10 and 11.4 dB do not hold pilot lock, so their readings could
+not be judged (``doc/known_issues.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - format, P
+     - Es/N0
+     - rate, offset
+     - R (X, Y)
+     - SNR reading minus R
+     - offset error
+     - rate error
+   * - QPSK, 32
+     - 10.0 dB
+     - 100 ppm, -0.02/T
+     - 8.80, 8.79 dB
+     - -0.55 to +0.96 dB
+     - 0.00217/T
+     - 5.85 ppm
+   * - QPSK, 32
+     - 11.4 dB
+     - 300 ppm, 0.001/T
+     - 10.45, 10.39 dB
+     - -0.45 to +0.61 dB
+     - 0.00120/T
+     - 6.11 ppm
+   * - QPSK, 32
+     - 14.0 dB
+     - 500 ppm, 0.1/T
+     - 12.65, 12.67 dB
+     - -0.17 to +0.35 dB
+     - 0.00077/T
+     - 5.23 ppm
+   * - QPSK, 32
+     - 16.0 dB
+     - 300 ppm, 0.001/T
+     - 14.38, 14.42 dB
+     - -0.38 to +0.37 dB
+     - 0.00043/T
+     - 4.08 ppm
+   * - 16QAM, 32
+     - 19.4 dB
+     - 300 ppm, 0.001/T
+     - 17.00, 17.07 dB
+     - -0.25 to +0.43 dB
+     - 0.00050/T
+     - 4.67 ppm
+   * - 16QAM, 32
+     - 24.0 dB
+     - 500 ppm, 0.01/T
+     - 20.16, 20.17 dB
+     - -0.66 to +0.34 dB
+     - 0.00047/T
+     - 4.18 ppm
+   * - QPSK, 96
+     - 13.0 dB
+     - 500 ppm, 0.05/T
+     - 12.02, 12.03 dB
+     - -0.28 to +0.23 dB
+     - 0.00035/T
+     - 0.97 ppm
+
+At 10 dB the upper end of the SNR reading (+0.96 dB above R) lies within
+``10 log10(1 + R) + 0.75`` dB, as the gain term predicts.
 
 Interface timing
 ----------------

@@ -28,6 +28,20 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
+- ``make startup-ber-qpsk`` (long, chain model). None of the five seeds
+  holds pilot lock at 11.4 dB from reset. The lock is found between cycles
+  1,260 and 2,648 and lost four to six times, at a decision SNR near 10 dB.
+  With the carrier recovery model as it was before the frequency aid, and
+  nothing else changed, all five seeds hold lock at 10.17 to 10.98 dB, so the
+  carrier recovery is the loop that fails first.
+- ``make startup-ber-16qam`` (long, chain model). None of the five seeds
+  holds pilot lock at 19.4 dB from reset (lock found between cycles 1,774 and
+  3,008 and lost one to five times). Without the frequency aid all five hold
+  lock at a decision SNR of 17.06 to 17.15 dB.
+- ``make startup-16qam`` (long, chain model). Seed 16 of 20 reaches a
+  decision SNR of 21.41 dB but shows a BER of 1.1e-3 in its last 1,000
+  cycles, which looks like carrier slips. Without the frequency aid the same
+  seed has a BER of 7.9e-6.
 - Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
@@ -117,9 +131,11 @@ Design limits
 - The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
   slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
   The limit is documented, not enforced.
-- QPSK at 10.5 dB: one seed does not stay pilot-locked, and timing acquisition
-  fails at 11 dB without a higher-SNR acquisition phase. The BER sweeps
-  therefore acquire at 16 dB first.
+- QPSK at 10.5 dB: one seed does not stay pilot-locked. At 11.4 dB from
+  reset the timing preload of seeds 1 and 3 misses (about 416 ppm for a
+  300 ppm channel). They reach pilot lock only after the acquisition
+  time-out has restarted timing, at cycles 2,018 and 2,734 of the run on the
+  model without the frequency aid. The BER sweeps acquire at 16 dB first.
 - At a dispersion of 4.0 T^2 the compensation response over the whole ADC band
   is about 100 samples, longer than the 64-sample overlap, and out-of-band
   noise wraps around into lanes 9 to 17. A coefficient set cut off outside the
