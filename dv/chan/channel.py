@@ -25,6 +25,7 @@ class ChannelConfig:
     psp: object = None  # unitary aligning the principal states, "random" or None
     freq_offset: float = 0.0  # carrier offset in cycles per symbol
     linewidth_t: float = 0.0  # combined laser linewidth times T
+    pn_bursts: tuple = ()  # (symbol time, length in symbols, linewidth times T) of raised Wiener noise
     fjit_amp: float = 0.0  # sinusoidal frequency jitter amplitude, cycles per symbol
     fjit_freq: float = 0.0  # its rate, cycles per symbol
     phase0: float = 0.0
@@ -45,6 +46,8 @@ class ChannelConfig:
     pol_gain: tuple = (1.0, 1.0)  # transmitted amplitude per polarization
     differential_from: int = None  # stream index from which data symbols are differentially encoded
     tributary_turns: tuple = ()  # (stream index, polarization, quarter turns) of one sent tributary
+    far_start: float = None  # symbol time at which the far end appears, noise alone before it
+    lead_rms: float = None  # RMS code per lane of that noise, adc_rms when None
 
 
 @dataclass
@@ -260,9 +263,12 @@ def carrier_phase(tau, cfg, rng):
         phase += cfg.fjit_amp / cfg.fjit_freq * np.sin(2 * np.pi * cfg.fjit_freq * tau)
     for when, jump in cfg.phase_steps:
         phase += np.where(tau >= when, jump, 0.0)
-    if cfg.linewidth_t:
+    if cfg.linewidth_t or cfg.pn_bursts:
         step = np.diff(tau, prepend=tau[0])
-        phase += np.cumsum(rng.normal(size=len(tau)) * np.sqrt(2 * np.pi * cfg.linewidth_t * step))
+        linewidth = np.full(len(tau), float(cfg.linewidth_t))
+        for start, length, burst in cfg.pn_bursts:
+            linewidth[(tau >= start) & (tau < start + length)] = burst
+        phase += np.cumsum(rng.normal(size=len(tau)) * np.sqrt(2 * np.pi * linewidth * step))
     return phase
 
 
@@ -321,6 +327,12 @@ def run(cfg, blocks, seed=1):
         i, q = rx[2 * pol], rx[2 * pol + 1]
         rx[2 * pol + 1] = cfg.iq_gain[pol] * (q * np.cos(cfg.iq_phase[pol]) + i * np.sin(cfg.iq_phase[pol]))
     scale = cfg.adc_rms / np.sqrt(0.5)
+
+    # Noise alone until the far end appears, drawn last so that the rest of the stream keeps its values
+    if cfg.far_start is not None:
+        lead = tau < cfg.far_start
+        rms = cfg.adc_rms if cfg.lead_rms is None else cfg.lead_rms
+        rx[:, lead] = rng.normal(size=(4, int(lead.sum()))) * rms / scale
     codes = quantize(rx * scale + np.asarray(cfg.dc, dtype=float)[:, None])
     lanes = {name: codes[k].reshape(blocks, 2 * cfg.p) for k, name in enumerate(LANES)}
     return ChannelOutput(lanes, sym, bits, pilot, tau, lane_tau, phase, scale)
