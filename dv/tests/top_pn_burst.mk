@@ -1,0 +1,7 @@
+TESTS += top_pn_burst top_pn_burst96
+top_pn_burst_TOP := svl_top
+top_pn_burst_MODULE := test_top_pn_burst
+top_pn_burst_PARAMS := P=32
+top_pn_burst96_TOP := svl_top
+top_pn_burst96_MODULE := test_top_pn_burst96
+top_pn_burst96_PARAMS := P=96
