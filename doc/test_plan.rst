@@ -55,7 +55,9 @@ symbol in the frequency domain and samples it at the ADC times. It contains:
 - chromatic dispersion as ``exp(j*beta2*L*w^2/2)`` with ``beta2*L`` in symbol
   periods squared, and a conversion from ps/nm,
 - DGD between principal states and a fixed or random unitary rotation,
-- carrier offset, sinusoidal frequency jitter and Wiener phase noise,
+- carrier offset, sinusoidal frequency jitter and Wiener phase noise, with
+  bursts in which the Wiener variance is raised for a given number of
+  symbols,
 - a symbol rate below P times the clock by a given ppm, with sinusoidal timing
   jitter, so that the ADC delivers exactly 2P samples per clock,
 - AWGN with SNR = 2/sigma^2, where sigma^2 is the complex noise power against
@@ -64,7 +66,15 @@ symbol in the frequency domain and samples it at the ADC times. It contains:
   Carrier Recovery Systems", optionally at a higher SNR for a first stretch
   of blocks while the loops acquire,
 - lane skew, IQ gain and phase imbalance, DC offsets, and an 8-bit ADC with
-  clipping.
+  clipping,
+- Gaussian noise alone at the ADC, at the signal's level by default, up to
+  the symbol time at which the far end appears.
+
+A burst scales the same random increments that the phase noise uses outside
+it, and the noise-only start is drawn after everything else. A stream with
+neither is therefore unchanged, and where the stream has phase noise outside
+its burst, it equals the stream without the burst up to the burst's first
+sample.
 
 It returns the four lanes as 2P-sample blocks, the transmitted bits, symbols
 and pilot mask per polarization, and the symbol time of every ADC sample and

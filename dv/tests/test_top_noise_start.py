@@ -9,7 +9,7 @@ from chan import channel
 from tb import regs
 from tb.scenario import TopSettings, channel_config, check_qpsk_stream, top_p
 from tb.top_env import TopEnv
-from test_top_offset import OFFSET, estimator_off, pilot_lock_bits
+from test_top_offset import OFFSET, estimator_off, lock_snapshot, pilot_lock_bits
 
 NOISE_CLOCKS = 1500  # ADC clocks of noise alone before the far end appears
 LOCK_LIMIT = 6000  # cycles from the far end's first block to pilot lock on the output
@@ -98,7 +98,7 @@ async def test_top_noise_start(dut):
 
     # Monitor state after the checks, for the log
     writes.armed = False
-    snap = await env.snapshot()
-    log.info("SNAP_EVENTS 0x%08X, SNAP_CPR 0x%08X, SNAP_TL 0x%08X", snap[regs.SNAP_EVENTS], snap[regs.SNAP_CPR],
-             snap[regs.SNAP_TL])
-    assert snap[regs.SNAP_EVENTS] & 0xFF == 0, "LOS entries counted"
+    snap = await lock_snapshot(env)
+    log.info("SNAP_EVENTS 0x%08X, SNAP_CPR_LOCK 0x%08X, SNAP_CPR 0x%08X, SNAP_TL 0x%08X", snap[regs.SNAP_EVENTS],
+             snap[regs.SNAP_CPR_LOCK], snap[regs.SNAP_CPR], snap[regs.SNAP_TL])
+    assert snap[regs.SNAP_EVENTS] & 0xFF == 0, f"{snap[regs.SNAP_EVENTS] & 0xFF} LOS entries counted"

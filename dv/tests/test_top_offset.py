@@ -28,15 +28,31 @@ def pilot_lock_bits(env, beats):
     return np.array([(b.tuser >> (2 * env.p + 2)) & 3 for b in beats])
 
 
+async def lock_snapshot(env):
+    """A snapshot with the event counts and the carrier lock word, which the environment's snapshot leaves out."""
+    snap = await env.snapshot()
+    snap[regs.SNAP_EVENTS] = await env.read(regs.SNAP_EVENTS)
+    snap[regs.SNAP_CPR_LOCK] = await env.read(regs.SNAP_CPR_LOCK)
+    snap["status"] = await env.read(regs.STATUS)
+    return snap
+
+
 async def check_locked_window(env, beats, before, log):
-    """Pilot lock in every beat of the window and in the snapshot, with no pilot-lock loss counted."""
+    """Pilot and carrier lock held over the window: lock bits in every beat, in the snapshot and in STATUS,
+    and no loss of either counted."""
     lock = pilot_lock_bits(env, beats)
     assert (lock == 3).all(), f"pilot lock bit low in {int((lock != 3).sum())} of {len(beats)} beats"
-    after = await env.snapshot()
-    losses = [(snap[regs.SNAP_EVENTS] >> 16) & 0xFF for snap in (before, after)]
-    log.info("pilot lock %s, pilot-lock losses %d then %d", after["pilot_lock"], *losses)
+    after = await lock_snapshot(env)
+    pilot_losses = [(snap[regs.SNAP_EVENTS] >> 16) & 0xFF for snap in (before, after)]
+    cpr_losses = [(snap[regs.SNAP_CPR_LOCK] >> 8) & 0xFF for snap in (before, after)]
+    cpr_lock = after[regs.SNAP_CPR_LOCK] & 3
+    live = (after["status"] & (regs.CPR_LOCK_X | regs.CPR_LOCK_Y)) == regs.CPR_LOCK_X | regs.CPR_LOCK_Y
+    log.info("pilot lock %s, carrier lock %d (STATUS %d), losses of pilot lock %s and of carrier lock %s",
+             after["pilot_lock"], cpr_lock, live, pilot_losses, cpr_losses)
     assert all(after["pilot_lock"]), f"pilot lock {after['pilot_lock']} at the end of the window"
-    assert losses[0] == losses[1], f"pilot lock lost in the window ({losses[0]} to {losses[1]} losses)"
+    assert pilot_losses[0] == pilot_losses[1], f"pilot lock lost in the window ({pilot_losses})"
+    assert cpr_lock == 3 and live, f"carrier lock {cpr_lock:02b} in SNAP_CPR_LOCK, STATUS 0x{after['status']:02X}"
+    assert cpr_losses[0] == cpr_losses[1], f"carrier lock lost in the window ({cpr_losses})"
     return after
 
 
@@ -61,7 +77,7 @@ async def run_qpsk(dut, offset):
     s = qpsk_settings(offset, top_p(dut))
     env, chan_out, epochs, _ = await bring_up(dut, s, log, setup=estimator_off)
     await measure_latency(env, epochs, log)
-    before = await env.snapshot()
+    before = await lock_snapshot(env)
     start = len(env.collect())
     await env.clocks(s.check_cycles)
     beats = env.collect()[start:]

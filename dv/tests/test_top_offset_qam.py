@@ -6,7 +6,7 @@ from chan import channel
 from tb import regs
 from tb.scenario import locked_snapshot, measure_latency, program, top_p
 from tb.top_env import EpochProbe, TopEnv
-from test_top_offset import check_frequency, check_locked_window, estimator_off
+from test_top_offset import check_frequency, check_locked_window, estimator_off, lock_snapshot
 from test_top_qam import MOD_16QAM, QamSettings, channel_config, check_bits, check_formats, decode, eq_ctrl
 
 QAM_OFFSET = 0.1  # largest offset of the search that 16QAM captured in both directions
@@ -46,7 +46,7 @@ async def run_qam(dut, offset):
     await env.clocks(s.settle)
 
     await measure_latency(env, epochs, log)
-    before = await env.snapshot()
+    before = await lock_snapshot(env)
     start = len(env.collect())
     await env.clocks(s.check_cycles)
     beats = env.collect()[start:]

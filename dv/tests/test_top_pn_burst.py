@@ -28,9 +28,9 @@ class Burst:
 
 # Each burst was chosen so that its Wiener walk, taken alone, turns the carrier by 45 to 135 degrees within 16
 # symbols. That is far faster than the DPLL follows, so the loop settles one quarter turn away.
-QPSK_BURST = Burst(seed=47, start=51216)
-QPSK_BURST_LARGE = Burst(seed=59, start=115280)
-QAM_BURST = Burst(seed=5, start=92816)
+QPSK_BURST = Burst(seed=47, start=51920)
+QPSK_BURST_LARGE = Burst(seed=59, start=105872)
+QAM_BURST = Burst(seed=5, start=94224)
 
 
 # STIMULUS
