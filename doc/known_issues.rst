@@ -145,9 +145,14 @@ Verification gaps
   compile of the large-build Verilator model. It has not been run on 2 cores,
   where it would likely exceed 30 minutes.
 - The top-level slip tests force the slip by an exact quarter-turn step of
-  the received carrier, not by a phase-noise burst. In 16QAM the 2.5 T^2
-  dispersion compensation spreads the step, so up to 12 symbols before it may
-  be wrong (``make sim-top_slip_qam``).
+  the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
+  the step, so up to 12 symbols before it may be wrong
+  (``make sim-top_slip_qam``).
+- The phase-noise burst tests (``make sim-top_pn_burst``,
+  ``make sim-top_pn_burst96``) run one burst each, whose seed and position
+  were picked so that the walk within it turns the carrier by about a
+  quarter. The CPR model of the pick and the RTL agree on these three, but no
+  sweep of burst length or linewidth against the slip rate was run.
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
 - The monitor and loss-of-signal bounds of ``test_top_frontend`` (2 dB of SNR,

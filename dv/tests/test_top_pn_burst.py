@@ -26,11 +26,12 @@ class Burst:
         return (float(self.start), self.length, self.linewidth_t)
 
 
-# Each burst was chosen so that its Wiener walk, taken alone, turns the carrier by 45 to 135 degrees within 16
-# symbols. That is far faster than the DPLL follows, so the loop settles one quarter turn away.
+# Each burst was placed with make pn-burst-pick so that its Wiener walk, taken alone, turns the carrier by 45 to
+# 135 degrees within 16 symbols. That is far faster than the DPLL follows, so the loop settles a quarter turn away.
 QPSK_BURST = Burst(seed=47, start=51920)
 QPSK_BURST_LARGE = Burst(seed=59, start=105872)
 QAM_BURST = Burst(seed=5, start=94224)
+QAM_BLOCKS = 3400
 
 
 # STIMULUS
@@ -134,7 +135,7 @@ async def test_top_pn_burst_16qam(dut):
     seed that differs only from the burst on."""
     log = dut._log
     p = top_p(dut)
-    s = test_top_qam.QamSettings(seed=QAM_BURST.seed, blocks=3400)
+    s = test_top_qam.QamSettings(seed=QAM_BURST.seed, blocks=QAM_BLOCKS)
     cfg = dataclasses.replace(test_top_qam.channel_config(p, s), pn_bursts=(QAM_BURST.entry(),))
     burst_out = channel.run(cfg, s.blocks, seed=s.seed)
     env, chan_out, _ = await test_top_qam.bring_up(dut, s, log)
