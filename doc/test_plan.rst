@@ -358,6 +358,58 @@ whole window, so a lost or repeated symbol also fails.
      - ``test_regs_strobes``
      - All 16 byte-strobe patterns on a full-width register, and a commit
        written with no strobe that must do nothing.
+   * - ``sim-top_offset``, ``sim-top_offset96``
+     - ``test_top_offset_positive``, ``test_top_offset_negative`` (and
+       ``*_large``)
+     - QPSK at +0.1/T and -0.1/T with the estimator off (``FOE_CTRL.EN`` 0,
+       ``FOE_DW`` 0), V&V off and the DPLL and aid at their reset settings.
+       After lock, a window of output (600 clocks at P = 32, 200 at P = 96)
+       equals the transmitted bits with pilot flags on the pilots, every beat
+       carries both pilot lock bits, ``SNAP_PILOT`` shows lock at the end with
+       no pilot-lock loss counted, both carrier lock bits are set in
+       ``STATUS`` and ``SNAP_CPR_LOCK`` with no carrier-lock loss counted, and
+       ``SNAP_CPR`` holds the offset within 0.002/T on both polarizations (the
+       testbench's own bound). The latency of a commit after lock equals
+       ``LATENCY``.
+   * - ``sim-top_offset_qam``
+     - ``test_top_offset_16qam_positive``, ``test_top_offset_16qam_negative``
+     - The 16QAM set-up of ``test_top_16qam`` with the estimator and V&V off,
+       at plus and minus the largest offset that ``sim-top_offset_qam_search``
+       found captured in both directions. The same checks as the QPSK runs,
+       on all four bits of every symbol, over 400 clocks.
+   * - ``sim-top_offset_qam_search`` (long)
+     - ``test_top_offset_16qam_search``
+     - The 16QAM run above at 0.02/T to 0.12/T in steps of 0.02/T, each sign
+       as its own test. The largest offset captured at both signs, with every
+       smaller one captured too, is the one that ``sim-top_offset_qam`` runs.
+   * - ``sim-top_noise_start``
+     - ``test_top_noise_start``
+     - Gaussian noise alone for the first 1,500 clocks, at 32 codes RMS per
+       lane (the signal's level, far above the LOS threshold), then the far
+       end at +0.1/T without dispersion. The estimator is switched off and the
+       CMA phases shortened before the first commit, while the input is still
+       noise. From then on the testbench writes no register, which a monitor
+       of the APB port checks. ``STATUS.LOS`` must stay low throughout, pilot
+       lock must appear in tuser within 6,000 cycles of the far end's arrival,
+       and a window of 600 clocks must then equal the transmitted bits with
+       pilot lock in every beat. ``IRQ_STATUS.LOS`` is low at the end and no
+       LOS entry is counted.
+   * - ``sim-top_pn_burst``, ``sim-top_pn_burst96``
+     - ``test_top_pn_burst_qpsk``, ``test_top_pn_burst_16qam``,
+       ``test_top_pn_burst_qpsk_large``
+     - After lock, the Wiener linewidth is raised to 0.03/T for 16 symbols in
+       the middle of a pilot period. Seed and burst position are chosen so
+       that the walk within the burst turns the carrier by 45 to 135 degrees,
+       which the test checks on the channel's phase (-103, +91 and -94
+       degrees). Wrong decisions may lie only from the burst's first symbol
+       (less the edge of the slip tests) to the first pilot after it, every
+       decision from the burst's end to that pilot must be wrong and turned by
+       the burst's own quarter turn, ``SNAP_PILOT_SLIP`` and
+       ``SNAP_PILOT_ERR`` rise by exactly one on each input between a
+       snapshot before the burst reaches the ADC and one after, and pilot lock
+       is held in every beat and in ``SNAP_EVENTS``. QPSK runs the
+       ``test_top_slip`` set-up, 16QAM the ``test_top_16qam`` set-up, which
+       switches to the burst's run of the same seed after lock.
 
 Latency is measured with the configuration epoch. A commit toggles the epoch
 that enters with the ADC block of the next cycle. The probe records the cycle

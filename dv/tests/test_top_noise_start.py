@@ -35,17 +35,22 @@ class WriteMonitor:
                 self.writes.append(int(dut.paddr_i.value))
 
 
-async def check_no_los(env, log):
+async def check_no_los(env, log, last=None):
+    """STATUS, which must not show LOS; a change is logged."""
     status = await env.read(regs.STATUS)
     assert not status & regs.LOS, f"STATUS.LOS set in cycle {env.cycle}, block power below the threshold"
+    if last is not None and status != last:
+        log.info("cycle %d: STATUS 0x%02X", env.cycle, status)
+    return status
 
 
 async def wait_output_lock(env, limit, log):
     """Cycle from which LOCKED_BEATS beats in a row carry both pilot lock bits, read from tuser alone."""
     deadline = env.cycle + limit
+    status = -1
     while env.cycle < deadline:
         await env.clocks(POLL)
-        await check_no_los(env, log)
+        status = await check_no_los(env, log, status)
         lock = pilot_lock_bits(env, env.collect()[-LOCKED_BEATS:])
         if len(lock) == LOCKED_BEATS and (lock == 3).all():
             return env.cycle
