@@ -68,8 +68,8 @@ def check_frequency(snap, offset, log):
 # QPSK
 def qpsk_settings(offset, p):
     if p == 32:
-        return TopSettings(freq_offset=offset)
-    return TopSettings(freq_offset=offset, blocks=3000, check_cycles=200)
+        return TopSettings(freq_offset=offset, blocks=4500, lock_limit=3000)
+    return TopSettings(freq_offset=offset, blocks=3200, lock_limit=2000, check_cycles=200)
 
 
 async def run_qpsk(dut, offset):
