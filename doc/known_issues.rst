@@ -28,6 +28,20 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
+- ``test_top_offset96.test_top_offset_positive_large``
+  (``make sim-top_offset96``). At +0.1/T with the estimator off the large
+  build captures the offset (``SNAP_CPR`` within 0.0001/T, both carrier lock
+  bits set, pilot lock held), but one symbol of the 19,200 compared on X is
+  wrong at 16 dB. The -0.1/T run and both P = 32 runs have none. One error
+  per run is too few to tell a rare phase excursion of the loop from a fault.
+- ``test_top_noise_start.test_top_noise_start``
+  (``make sim-top_noise_start``). ``TL_ACQ.TIMEOUT`` resets to 0 here, so the
+  timing acquisition that finished on the noise is never restarted.
+  ``SNAP_TL`` shows acquisition done without lock for 3,700 cycles and the
+  equalizer stays in X-only CMA. With the acquisition time-out of the timing
+  loop and ``TIMEOUT`` 1024 written at the start (a scratch run, not this
+  branch), the chain locks 1,056 cycles after the far end appears, and one
+  symbol of 19,200 on X is then wrong, as in the large-build offset run.
 - Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
