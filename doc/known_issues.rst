@@ -106,6 +106,11 @@ Design limits
 - The CPR quarter-turn count reaches the integral sum 9 blocks late, beyond the
   l of at most 2 of the integral path. It only aids pull-in.
 - Changing l between epochs uses one integral sum twice or skips one.
+- 16QAM with the estimator off captures +/-0.08/T at the aid's reset
+  settings (``make sim-top_offset_qam_search``). At -0.1/T the Y frequency
+  runs to the +1/(8T) limit, where the aid's residual aliases to +0.025/T,
+  and stays there for the 3,500 cycles of the test, short of the 4,096-block
+  no-lock clear.
 - The DC and AGC loops of the front end can oscillate for ``dc_shift`` or
   ``agc_shift`` below 2 because of their loop delays of 5 and 8 blocks. The
   limit is documented, not enforced.
@@ -163,10 +168,15 @@ Verification gaps
   the step, so up to 12 symbols before it may be wrong
   (``make sim-top_slip_qam``).
 - The phase-noise burst tests (``make sim-top_pn_burst``,
-  ``make sim-top_pn_burst96``) run one burst each, whose seed and position
-  were picked so that the walk within it turns the carrier by about a
-  quarter. The CPR model of the pick and the RTL agree on these three, but no
-  sweep of burst length or linewidth against the slip rate was run.
+  ``make sim-top_pn_burst96``) run one burst each, placed with
+  ``make pn-burst-pick`` so that the walk within it turns the carrier by
+  about a quarter. The CPR model of that scan and the RTL agree on these
+  three, but no sweep of burst length or linewidth against the slip rate was
+  run.
+- The noise-only start lasts 1,500 clocks (48,000 symbols at P = 32), far
+  shorter than a real outage. In that time the aid walked the X frequency
+  to -0.12/T, near the limit, but the run does not reach the 4,096-block
+  no-lock clear.
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
 - The monitor and loss-of-signal bounds of ``test_top_frontend`` (2 dB of SNR,

@@ -380,8 +380,10 @@ whole window, so a lost or repeated symbol also fails.
    * - ``sim-top_offset_qam_search`` (long)
      - ``test_top_offset_16qam_search``
      - The 16QAM run above at 0.02/T to 0.12/T in steps of 0.02/T, each sign
-       as its own test. The largest offset captured at both signs, with every
-       smaller one captured too, is the one that ``sim-top_offset_qam`` runs.
+       as its own test. An offset counts as captured when the test passes,
+       with lock within 3,500 cycles of the commit. The largest offset
+       captured at both signs, with every smaller one captured too, is the
+       one that ``sim-top_offset_qam`` runs.
    * - ``sim-top_noise_start``
      - ``test_top_noise_start``
      - Gaussian noise alone for the first 1,500 clocks, at 32 codes RMS per
@@ -835,3 +837,47 @@ spacing it reached.
 Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
 targets, and the floating-point twin as a make target. Coverage of the RTL has
 not been measured with these tests.
+
+Carrier capture, noise start and phase-noise bursts
+---------------------------------------------------
+
+These runs were made on the simulator of record with the CPR frequency aid
+and its reset settings (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
+1049, ``NOLOCK_BLOCKS`` 4096) and ``TL_ACQ.TIMEOUT`` 0, on a machine shared
+with other simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - test time
+   * - ``sim-top_offset``
+     - 2 of 2 pass. Lock 802 cycles after the commit, 19,200 symbols per
+       polarization equal, latency 137, ``SNAP_CPR`` at +0.1000/T and
+       -0.1000/T within 0.0001/T, carrier lock set with no loss counted
+     - 131 s, 120 s
+   * - ``sim-top_offset96``
+     - 1 of 2 pass. Lock 792 cycles after the commit, latency 132,
+       ``SNAP_CPR`` within 0.0001/T. At +0.1/T one symbol of 19,200 on X is
+       wrong (a known failure), at -0.1/T all are equal
+     - 395 s, 397 s
+   * - ``sim-top_offset_qam_search`` (long)
+     - 16QAM captured at +/-0.02/T, +/-0.04/T, +/-0.06/T, +/-0.08/T and
+       +0.10/T, each with lock 1,786 cycles after the commit and every
+       symbol equal. At -0.10/T the Y frequency runs to the +1/(8T) limit
+       and stays there beyond the 3,500 cycles, and +/-0.12/T are not
+       captured. The largest offset captured at both signs is 0.08/T
+     - 133 s to 226 s per offset
+   * - ``sim-top_noise_start``
+     - fail (a known failure): no lock within 6,000 cycles of the far end's
+       arrival, with ``SNAP_TL`` showing acquisition done and no timing
+       lock. ``STATUS.LOS`` stayed low
+     - 314 s
+   * - ``sim-top_pn_burst``
+     - 2 of 2 pass. QPSK: the carrier walks -103 degrees in the burst, 44
+       wrong symbols per polarization from stream index 51,924 up to the
+       pilot at 51,968, slip counts 0 to 1 on each input. 16QAM: +91
+       degrees, 47 and 41 wrong symbols from 94,223 and 94,225 up to the
+       pilot at 94,272, slip counts 0 to 1
+     - 101 s, 165 s

@@ -9,7 +9,7 @@ from tb.top_env import EpochProbe, TopEnv
 from test_top_offset import check_frequency, check_locked_window, estimator_off, lock_snapshot
 from test_top_qam import MOD_16QAM, QamSettings, channel_config, check_bits, check_formats, decode, eq_ctrl
 
-QAM_OFFSET = 0.1  # largest offset of the search that 16QAM captured in both directions
+QAM_OFFSET = 0.08  # largest offset of the search that 16QAM captured in both directions
 SEARCH = (0.02, 0.04, 0.06, 0.08, 0.1, 0.12)  # cycles per symbol, each run at both signs
 
 
