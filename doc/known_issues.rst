@@ -44,13 +44,12 @@ Failing tests
   wrong at 16 dB. The -0.1/T run and both P = 32 runs have none. One error
   per run is too few to tell a rare phase excursion of the loop from a fault.
 - ``test_top_noise_start.test_top_noise_start``
-  (``make sim-top_noise_start``). ``TL_ACQ.TIMEOUT`` resets to 0 here, so the
-  timing acquisition that finished on the noise is never restarted.
-  ``SNAP_TL`` shows acquisition done without lock for 3,700 cycles and the
-  equalizer stays in X-only CMA. With the acquisition time-out of the timing
-  loop and ``TIMEOUT`` 1024 written at the start (a scratch run, not this
-  branch), the chain locks 1,056 cycles after the far end appears, and one
-  symbol of 19,200 on X is then wrong, as in the large-build offset run.
+  (``make sim-top_noise_start``). After 1,500 clocks of noise alone the
+  chain locks by itself 1,056 cycles after the far end appears at +0.1/T,
+  through the timing acquisition time-out, and ``STATUS.LOS`` stays low.
+  One symbol of the 19,200 compared on X is then wrong, as in the
+  large-build offset run. Without the time-out (``TL_ACQ.TIMEOUT`` 0) the
+  timing loop finishes its acquisition on the noise and never locks.
 - Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are

@@ -848,8 +848,13 @@ Carrier capture, noise start and phase-noise bursts
 
 These runs were made on the simulator of record with the CPR frequency aid
 and its reset settings (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
-1049, ``NOLOCK_BLOCKS`` 4096) and ``TL_ACQ.TIMEOUT`` 0, on a machine shared
-with other simulations.
+1049, ``NOLOCK_BLOCKS`` 4096), on a machine shared with other simulations.
+``sim-top_offset``, ``sim-top_noise_start`` and ``sim-top_pn_burst`` ran with
+the timing acquisition time-out at its reset value (1,024 blocks), the others
+before it was merged, with the time-out off. Each new test was also run once
+in a scratch copy with a wrong expectation (the integral frequency of the
+opposite sign, one 16QAM bit of X inverted, two slips per input instead of
+one), and each of those failed.
 
 .. list-table::
    :header-rows: 1
@@ -874,11 +879,18 @@ with other simulations.
        and stays there beyond the 3,500 cycles, and +/-0.12/T are not
        captured. The largest offset captured at both signs is 0.08/T
      - 133 s to 226 s per offset
+   * - ``sim-top_offset_qam``
+     - 2 of 2 pass at +/-0.08/T. Lock 1,786 cycles after the commit, 12,800
+       16QAM symbols per polarization equal, latency 137, ``SNAP_CPR`` at
+       +/-0.0800/T within 0.0001/T, carrier lock held
+     - 126 s, 116 s
    * - ``sim-top_noise_start``
-     - fail (a known failure): no lock within 6,000 cycles of the far end's
-       arrival, with ``SNAP_TL`` showing acquisition done and no timing
-       lock. ``STATUS.LOS`` stayed low
-     - 314 s
+     - fail (a known failure). ``STATUS.LOS`` stays low, no register is
+       written after the start, and pilot lock appears 1,056 cycles after the
+       far end, shortly after both carrier lock bits. One symbol of 19,200
+       on X is wrong. Without the time-out there is no lock within 6,000
+       cycles and ``SNAP_TL`` shows acquisition done without timing lock
+     - 122 s (314 s without the time-out)
    * - ``sim-top_pn_burst``
      - 2 of 2 pass. QPSK: the carrier walks -103 degrees in the burst, 44
        wrong symbols per polarization from stream index 51,924 up to the
@@ -886,3 +898,8 @@ with other simulations.
        degrees, 47 and 41 wrong symbols from 94,223 and 94,225 up to the
        pilot at 94,272, slip counts 0 to 1
      - 101 s, 165 s
+   * - ``sim-top_pn_burst96``
+     - pass. -94 degrees in the burst, 36 and 37 wrong symbols from stream
+       index 105,884 and 105,873 up to the pilot at 105,920, slip counts up
+       by one on each input (Y had counted one slip during acquisition)
+     - 226 s
