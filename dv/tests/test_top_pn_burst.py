@@ -77,7 +77,7 @@ def check_burst(log, env, beats, sent, results, burst, spacing, slots, turn, edg
     return problems
 
 
-async def burst_after_lock(log, env, lanes_or_none, chan_out, cfg, burst, spacing, slots, edge):
+async def burst_after_lock(log, env, lanes, chan_out, cfg, burst, spacing, slots, edge):
     p = env.p
     walk, turn = burst_turn(chan_out, cfg, burst)
     log.info("burst of %.0f symbols at stream index %d, linewidth %.3f/T: the carrier walks %.1f degrees",
@@ -88,8 +88,8 @@ async def burst_after_lock(log, env, lanes_or_none, chan_out, cfg, burst, spacin
 
     block = int(np.searchsorted(chan_out.tau[::2 * p], burst.start - edge)) - 1
     assert env.block_index + LEAD < block, f"locked in cycle {env.cycle}, too late for the burst at block {block}"
-    if lanes_or_none is not None:
-        lanes_or_none.switch(block, chan_out)
+    if lanes is not None:
+        lanes.switch(block, chan_out)
 
     sent = Sent(chan_out)
     start = len(env.collect())
