@@ -866,7 +866,7 @@ one), and each of those failed.
      - 2 of 2 pass. Lock 802 cycles after the commit, 19,200 symbols per
        polarization equal, latency 137, ``SNAP_CPR`` at +0.1000/T and
        -0.1000/T within 0.0001/T, carrier lock set with no loss counted
-     - 131 s, 120 s
+     - 57 s, 122 s
    * - ``sim-top_offset96``
      - 1 of 2 pass. Lock 792 cycles after the commit, latency 132,
        ``SNAP_CPR`` within 0.0001/T. At +0.1/T one symbol of 19,200 on X is
@@ -897,7 +897,7 @@ one), and each of those failed.
        pilot at 51,968, slip counts 0 to 1 on each input. 16QAM: +91
        degrees, 47 and 41 wrong symbols from 94,223 and 94,225 up to the
        pilot at 94,272, slip counts 0 to 1
-     - 101 s, 165 s
+     - 104 s, 99 s
    * - ``sim-top_pn_burst96``
      - pass. -94 degrees in the burst, 36 and 37 wrong symbols from stream
        index 105,884 and 105,873 up to the pilot at 105,920, slip counts up
