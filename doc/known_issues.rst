@@ -50,6 +50,19 @@ Failing tests
   decision SNR of 21.41 dB but shows a BER of 1.1e-3 in its last 1,000
   cycles, which looks like carrier slips. Without the frequency aid the same
   seed has a BER of 7.9e-6.
+- ``test_top_offset96.test_top_offset_positive_large``
+  (``make sim-top_offset96``). At +0.1/T with the estimator off the large
+  build captures the offset (``SNAP_CPR`` within 0.0001/T, both carrier lock
+  bits set, pilot lock held), but one symbol of the 19,200 compared on X is
+  wrong at 16 dB. The -0.1/T run and both P = 32 runs have none. One error
+  per run is too few to tell a rare phase excursion of the loop from a fault.
+- ``test_top_noise_start.test_top_noise_start``
+  (``make sim-top_noise_start``). After 1,500 clocks of noise alone the
+  chain locks by itself 1,056 cycles after the far end appears at +0.1/T,
+  through the timing acquisition time-out, and ``STATUS.LOS`` stays low.
+  One symbol of the 19,200 compared on X is then wrong, as in the
+  large-build offset run. Without the time-out (``TL_ACQ.TIMEOUT`` 0) the
+  timing loop finishes its acquisition on the noise and never locks.
 - Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
@@ -149,6 +162,11 @@ Design limits
   beyond +/-1/(8T), which can exceed the limit by one integral step plus one
   aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
 - Changing l between epochs uses one integral sum twice or skips one.
+- 16QAM with the estimator off captures +/-0.08/T at the aid's reset
+  settings (``make sim-top_offset_qam_search``). At -0.1/T the Y frequency
+  runs to the +1/(8T) limit, where the aid's residual aliases to +0.025/T,
+  and stays there for the 3,500 cycles of the test, short of the 4,096-block
+  no-lock clear.
 - The DC and AGC loops of the front end can oscillate for ``dc_shift`` or
   ``agc_shift`` below 2 because of their loop delays of 5 and 8 blocks. The
   limit is documented, not enforced.
@@ -210,9 +228,19 @@ Verification gaps
   compile of the large-build Verilator model. It has not been run on 2 cores,
   where it would likely exceed 30 minutes.
 - The top-level slip tests force the slip by an exact quarter-turn step of
-  the received carrier, not by a phase-noise burst. In 16QAM the 2.5 T^2
-  dispersion compensation spreads the step, so up to 12 symbols before it may
-  be wrong (``make sim-top_slip_qam``).
+  the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
+  the step, so up to 12 symbols before it may be wrong
+  (``make sim-top_slip_qam``).
+- The phase-noise burst tests (``make sim-top_pn_burst``,
+  ``make sim-top_pn_burst96``) run one burst each, placed with
+  ``make pn-burst-pick`` so that the walk within it turns the carrier by
+  about a quarter. The CPR model of that scan and the RTL agree on these
+  three, but no sweep of burst length or linewidth against the slip rate was
+  run.
+- The noise-only start lasts 1,500 clocks (48,000 symbols at P = 32), far
+  shorter than a real outage. In that time the aid walked the X frequency
+  to -0.12/T, near the limit, but the run does not reach the 4,096-block
+  no-lock clear.
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
 - ``test_top_frontend`` checks the monitor against the interface

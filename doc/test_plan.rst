@@ -55,7 +55,9 @@ symbol in the frequency domain and samples it at the ADC times. It contains:
 - chromatic dispersion as ``exp(j*beta2*L*w^2/2)`` with ``beta2*L`` in symbol
   periods squared, and a conversion from ps/nm,
 - DGD between principal states and a fixed or random unitary rotation,
-- carrier offset, sinusoidal frequency jitter and Wiener phase noise,
+- carrier offset, sinusoidal frequency jitter and Wiener phase noise, with
+  bursts in which the Wiener variance is raised for a given number of
+  symbols,
 - a symbol rate below P times the clock by a given ppm, with sinusoidal timing
   jitter, so that the ADC delivers exactly 2P samples per clock,
 - AWGN with SNR = 2/sigma^2, where sigma^2 is the complex noise power against
@@ -64,7 +66,15 @@ symbol in the frequency domain and samples it at the ADC times. It contains:
   Carrier Recovery Systems", optionally at a higher SNR for a first stretch
   of blocks while the loops acquire,
 - lane skew, IQ gain and phase imbalance, DC offsets, and an 8-bit ADC with
-  clipping.
+  clipping,
+- Gaussian noise alone at the ADC, at the signal's level by default, up to
+  the symbol time at which the far end appears.
+
+A burst scales the same random increments that the phase noise uses outside
+it, and the noise-only start is drawn after everything else. A stream with
+neither is therefore unchanged, and where the stream has phase noise outside
+its burst, it equals the stream without the burst up to the burst's first
+sample.
 
 It returns the four lanes as 2P-sample blocks, the transmitted bits, symbols
 and pilot mask per polarization, and the symbol time of every ADC sample and
@@ -373,6 +383,60 @@ whole window, so a lost or repeated symbol also fails.
      - ``test_regs_strobes``
      - All 16 byte-strobe patterns on a full-width register, and a commit
        written with no strobe that must do nothing.
+   * - ``sim-top_offset``, ``sim-top_offset96``
+     - ``test_top_offset_positive``, ``test_top_offset_negative`` (and
+       ``*_large``)
+     - QPSK at +0.1/T and -0.1/T with the estimator off (``FOE_CTRL.EN`` 0,
+       ``FOE_DW`` 0), V&V off and the DPLL and aid at their reset settings.
+       After lock, a window of output (600 clocks at P = 32, 200 at P = 96)
+       equals the transmitted bits with pilot flags on the pilots, every beat
+       carries both pilot lock bits, ``SNAP_PILOT`` shows lock at the end with
+       no pilot-lock loss counted, both carrier lock bits are set in
+       ``STATUS`` and ``SNAP_CPR_LOCK`` with no carrier-lock loss counted, and
+       ``SNAP_CPR`` holds the offset within 0.002/T on both polarizations (the
+       testbench's own bound). The latency of a commit after lock equals
+       ``LATENCY``.
+   * - ``sim-top_offset_qam``
+     - ``test_top_offset_16qam_positive``, ``test_top_offset_16qam_negative``
+     - The 16QAM set-up of ``test_top_16qam`` with the estimator and V&V off,
+       at plus and minus the largest offset that ``sim-top_offset_qam_search``
+       found captured in both directions. The same checks as the QPSK runs,
+       on all four bits of every symbol, over 400 clocks.
+   * - ``sim-top_offset_qam_search`` (long)
+     - ``test_top_offset_16qam_search``
+     - The 16QAM run above at 0.02/T to 0.12/T in steps of 0.02/T, each sign
+       as its own test. An offset counts as captured when the test passes,
+       with lock within 3,500 cycles of the commit. The largest offset
+       captured at both signs, with every smaller one captured too, is the
+       one that ``sim-top_offset_qam`` runs.
+   * - ``sim-top_noise_start``
+     - ``test_top_noise_start``
+     - Gaussian noise alone for the first 1,500 clocks, at 32 codes RMS per
+       lane (the signal's level, far above the LOS threshold), then the far
+       end at +0.1/T without dispersion. The estimator is switched off and the
+       CMA phases shortened before the first commit, while the input is still
+       noise. From then on the testbench writes no register, which a monitor
+       of the APB port checks. ``STATUS.LOS`` must stay low throughout, pilot
+       lock must appear in tuser within 6,000 cycles of the far end's arrival,
+       and a window of 600 clocks must then equal the transmitted bits with
+       pilot lock in every beat. ``IRQ_STATUS.LOS`` is low at the end and no
+       LOS entry is counted.
+   * - ``sim-top_pn_burst``, ``sim-top_pn_burst96``
+     - ``test_top_pn_burst_qpsk``, ``test_top_pn_burst_16qam``,
+       ``test_top_pn_burst_qpsk_large``
+     - After lock, the Wiener linewidth is raised to 0.03/T for 16 symbols in
+       the middle of a pilot period. Seed and burst position are chosen so
+       that the walk within the burst turns the carrier by 45 to 135 degrees,
+       which the test checks on the channel's phase (-103, +91 and -94
+       degrees). Wrong decisions may lie only from the burst's first symbol
+       (less the edge of the slip tests) to the first pilot after it, every
+       decision from the burst's end to that pilot must be wrong and turned by
+       the burst's own quarter turn, ``SNAP_PILOT_SLIP`` and
+       ``SNAP_PILOT_ERR`` rise by exactly one on each input between a
+       snapshot before the burst reaches the ADC and one after, and pilot lock
+       is held in every beat and in ``SNAP_EVENTS``. QPSK runs the
+       ``test_top_slip`` set-up, 16QAM the ``test_top_16qam`` set-up, which
+       switches to the burst's run of the same seed after lock.
 
 Latency is measured with the configuration epoch. A commit toggles the epoch
 that enters with the ADC block of the next cycle. The probe records the cycle
@@ -911,3 +975,64 @@ spacing it reached.
 Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
 targets, and the floating-point twin as a make target. Coverage of the RTL has
 not been measured with these tests.
+
+Carrier capture, noise start and phase-noise bursts
+---------------------------------------------------
+
+These runs were made on the simulator of record with the CPR frequency aid
+and its reset settings (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
+1049, ``NOLOCK_BLOCKS`` 4096), on a machine shared with other simulations.
+``sim-top_offset``, ``sim-top_noise_start`` and ``sim-top_pn_burst`` ran with
+the timing acquisition time-out at its reset value (1,024 blocks), the others
+before it was merged, with the time-out off. Each new test was also run once
+in a scratch copy with a wrong expectation (the integral frequency of the
+opposite sign, one 16QAM bit of X inverted, two slips per input instead of
+one), and each of those failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - test time
+   * - ``sim-top_offset``
+     - 2 of 2 pass. Lock 802 cycles after the commit, 19,200 symbols per
+       polarization equal, latency 137, ``SNAP_CPR`` at +0.1000/T and
+       -0.1000/T within 0.0001/T, carrier lock set with no loss counted
+     - 57 s, 122 s
+   * - ``sim-top_offset96``
+     - 1 of 2 pass. Lock 792 cycles after the commit, latency 132,
+       ``SNAP_CPR`` within 0.0001/T. At +0.1/T one symbol of 19,200 on X is
+       wrong (a known failure), at -0.1/T all are equal
+     - 395 s, 397 s
+   * - ``sim-top_offset_qam_search`` (long)
+     - 16QAM captured at +/-0.02/T, +/-0.04/T, +/-0.06/T, +/-0.08/T and
+       +0.10/T, each with lock 1,786 cycles after the commit and every
+       symbol equal. At -0.10/T the Y frequency runs to the +1/(8T) limit
+       and stays there beyond the 3,500 cycles, and +/-0.12/T are not
+       captured. The largest offset captured at both signs is 0.08/T
+     - 133 s to 226 s per offset
+   * - ``sim-top_offset_qam``
+     - 2 of 2 pass at +/-0.08/T. Lock 1,786 cycles after the commit, 12,800
+       16QAM symbols per polarization equal, latency 137, ``SNAP_CPR`` at
+       +/-0.0800/T within 0.0001/T, carrier lock held
+     - 126 s, 116 s
+   * - ``sim-top_noise_start``
+     - fail (a known failure). ``STATUS.LOS`` stays low, no register is
+       written after the start, and pilot lock appears 1,056 cycles after the
+       far end, shortly after both carrier lock bits. One symbol of 19,200
+       on X is wrong. Without the time-out there is no lock within 6,000
+       cycles and ``SNAP_TL`` shows acquisition done without timing lock
+     - 122 s (314 s without the time-out)
+   * - ``sim-top_pn_burst``
+     - 2 of 2 pass. QPSK: the carrier walks -103 degrees in the burst, 44
+       wrong symbols per polarization from stream index 51,924 up to the
+       pilot at 51,968, slip counts 0 to 1 on each input. 16QAM: +91
+       degrees, 47 and 41 wrong symbols from 94,223 and 94,225 up to the
+       pilot at 94,272, slip counts 0 to 1
+     - 104 s, 99 s
+   * - ``sim-top_pn_burst96``
+     - pass. -94 degrees in the burst, 36 and 37 wrong symbols from stream
+       index 105,884 and 105,873 up to the pilot at 105,920, slip counts up
+       by one on each input (Y had counted one slip during acquisition)
+     - 226 s
