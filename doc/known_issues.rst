@@ -62,10 +62,6 @@ Targets and conflicts
 - Large build at the small build's bandwidth (Kp = 2^-6, ``ki_shift`` 8):
   penalty at most 0.23 dB up to 75 MHz of jitter, slips at 100 MHz, and
   capture below 0.025/T.
-- The small-build timing sweep (``make timing-sweep``) ran its five seeds per
-  point with ``TL_CTRL.KI_SHIFT`` 6. At the reset value of 7, seed 1 of every
-  point and seeds 2 to 5 of the 100, 200 and 300 ppm points have run, and
-  seeds 2 to 5 of the 400 and 500 ppm points have not.
 
 Timing closure
 --------------

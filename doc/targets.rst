@@ -333,10 +333,9 @@ last ran in full at ``ki_shift`` 6, the reset value of that time:
 At the current reset ``ki_shift`` of 7, seed 1 of every grid point
 (``COCOTB_TEST_FILTER='test_grid_.*_seed1$' make timing-sweep``) locked within
 8,894 symbols, lost or repeated no sample, and kept the RMS error at or below
-1.09% UI. Seeds 2 to 5 were then run at 100, 200 and 300 ppm
-(``COCOTB_TEST_FILTER='test_grid_.*_seed[2-5]$' make timing-sweep``, stopped
-after 300 ppm for lack of time). The 400 and 500 ppm points have not run seeds
-2 to 5 at ``ki_shift`` 7, apart from seed 5 at 500 ppm and 3 MHz.
+1.09% UI. Seeds 2 to 5 then ran at every point
+(``COCOTB_TEST_FILTER='test_grid_.*_seed[2-5]$' make timing-sweep``, run in
+parts by ppm). The table gives those four seeds.
 
 .. list-table:: Timing recovery at ``ki_shift`` 7, ``make timing-sweep`` (small build, 200,000 symbols a seed)
    :header-rows: 1
@@ -411,12 +410,47 @@ after 300 ppm for lack of time). The 400 and 500 ppm points have not run seeds
      - 9,951
      - 0.0075 UI
      - 0
+   * - 400
+     - 100 kHz
+     - 0.0500
+     - 2 to 5
+     - 6,110
+     - 0.0095 UI
+     - 0
+   * - 400
+     - 1 MHz
+     - 0.0050
+     - 2 to 5
+     - 6,782
+     - 0.0105 UI
+     - 0
+   * - 400
+     - 3 MHz
+     - 0.0017
+     - 2 to 5
+     - 8,062
+     - 0.0089 UI
+     - 0
+   * - 500
+     - 100 kHz
+     - 0.0500
+     - 2 to 5
+     - 8,414
+     - 0.0081 UI
+     - 0
+   * - 500
+     - 1 MHz
+     - 0.0050
+     - 2 to 5
+     - 10,622
+     - 0.0090 UI
+     - 0
    * - 500
      - 3 MHz
      - 0.0017
-     - 5
+     - 2 to 5
      - 8,382
-     - 0.0077 UI
+     - 0.0083 UI
      - 0
 
 Every run at ``ki_shift`` 7 meets the targets. The worst lock took 11,072

@@ -93,7 +93,7 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
 | ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
-| timing recovery, 100 to 500 ppm with the jitter mask at 100 kHz, 1 MHz and 3 MHz, 200,000 symbols a seed | 5 seeds at KI_SHIFT 6: worst lock 12,512 symbols, worst RMS error 1.40% UI; at the reset KI_SHIFT 7 (seeds listed in `doc/targets.rst`): worst lock 11,072 symbols, worst RMS error 1.09% UI; no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep` |
+| timing recovery, 100 to 500 ppm with the jitter mask at 100 kHz, 1 MHz and 3 MHz, 200,000 symbols a seed | 5 seeds at KI_SHIFT 6: worst lock 12,512 symbols, worst RMS error 1.40% UI; at the reset KI_SHIFT 7, 5 seeds: worst lock 11,072 symbols, worst RMS error 1.09% UI; no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep` |
 | timing recovery, large build, 100, 300 and 500 ppm with the same mask, 3 seeds, 200,000 symbols a seed | worst lock 19,387 symbols, worst RMS error 0.82% UI, no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep96` |
 | timing acquisition after a start at -3 dB SNR that clears to 12 dB | locks on its own through the acquisition time-out, 42,419 (small) and 50,673 (large) symbols after the clear | | `sim-tlock`, `sim-tlock96` |
 | CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
