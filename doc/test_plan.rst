@@ -705,12 +705,14 @@ machine, so no test time is given for them.
      - pass: the centroid drifts to -171 before the feedback acts and reads
        -30 to -57 over the last 1,200 cycles, with right data
    * - ``sim-tlock``
-     - 8 of 8 pass. The detector asserts lock about 10,880 symbols after the
-       stream starts at 100, 300 and 500 ppm, RMS timing error 0.87, 1.02 and
-       1.48 % UI
+     - 10 of 10 pass. The detector asserts lock about 10,880 symbols after the
+       stream starts at 100, 300 and 500 ppm, RMS timing error 0.86, 1.09 and
+       1.12 % UI. The -3 dB and 4 dB starts lock after two and one time-outs
    * - ``sim-tlock96``
-     - lock at 100, 300 and 500 ppm about 17,470 symbols after the stream
-       starts, RMS 1.49, 1.29 and 0.88 % UI
+     - 9 of 10 pass, the odd-parity relock fails as listed. Lock at 100, 300
+       and 500 ppm about 17,470 symbols after the stream starts, RMS 1.49,
+       1.29 and 0.88 % UI. The -3 dB start locks after two time-outs, and the
+       4 dB start locks on the noisy channel
    * - ``sim-pilot_sync``, ``sim-verilator-pilot_sync``
      - 9 of 9 pass
    * - ``sim-eq``, ``sim-eq96``, ``sim-verilator-eq``
