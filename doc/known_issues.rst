@@ -98,10 +98,6 @@ Targets and conflicts
   capture of +/-0.1/T but not +/-0.125/T, a jitter penalty of 0.95 dB at
   Aj = 0, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, and no BER 1e-3 at
   100 MHz.
-- The small-build timing sweep (``make timing-sweep``) ran its five seeds per
-  point with ``TL_CTRL.KI_SHIFT`` 6. At the reset value of 7, seed 1 of every
-  point and seeds 2 to 5 of the 100, 200 and 300 ppm points have run, and
-  seeds 2 to 5 of the 400 and 500 ppm points have not.
 
 - 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
   model) succeeds on seeds 2, 3 and 4 and fails on seeds 1 and 5, so the
