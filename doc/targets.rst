@@ -25,7 +25,7 @@ The stimulus is QPSK of unit power with complex Gaussian noise at
 SNR = 2/sigma^2 for symbols of energy 2 (Es/N0), quantized to the unit's
 12-bit input at +/-512 per component. V&V and the frequency estimator are off
 and l = 1. The frequency aid runs at its reset settings (``aid_shift`` 3,
-``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 4096). A point runs
+``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 1536). A point runs
 120,000 symbols, and bit errors are counted over the last 100,000 after a
 20,000-symbol acquisition, with the one quadrant that fits the whole window
 best. A cycle slip therefore counts as errors. The SNR at BER 1e-3 is found by
@@ -87,7 +87,7 @@ loop's responses. No make target reports the large build's response.
      - not reached
    * - -0.075
      - 10.86
-     - 10.58
+     - 10.59
      - 10.73
      - 10.00
    * - -0.050
@@ -143,7 +143,7 @@ loop's responses. No make target reports the large build's response.
      - 10.56 (0.57)
      - 10.95 (0.95)
    * - 25
-     - 10.87 (0.84)
+     - 10.87 (0.83)
      - 10.58 (0.54)
      - 9.87 (-0.06)
    * - 50
@@ -226,7 +226,7 @@ Results against the targets:
    * - small, Kp 2^-5, Ki 2^-7
      - disabled
      - 9.89
-     - 10.21
+     - 10.68
      - 3
    * - small, Kp 2^-5, Ki 2^-7
      - ``aid_thresh`` 2098
@@ -250,7 +250,10 @@ Results against the targets:
      - 1
 
 The gate runs with the aid disabled as well, so its changes are counted in
-every row. The runs use the capture sweep's seed and length.
+every row, and the no-lock clear still acts on it. At Kp = 2^-5 and 50 MHz
+with the aid disabled the gate stays on long enough for the 1536-block
+clear to restart the loop (10.21 dB with the earlier count of 4096).
+The runs use the capture sweep's seed and length.
 
 The aid must switch off once after lock and stay off. ``test_aid_transitions``
 (``make sim-cpr_aid`` and ``make sim-cpr_aid96``) runs QPSK at 0.05/T and
