@@ -68,8 +68,8 @@ Slow-corner synthesis of each unit alone (figures and targets in
   sum of the loop cycle (-215 ps), the lane products of the frequency (-154
   and -126 ps) and the integral step into the ramp frequency copies (-115 ps)
   miss. The loop alone misses by 158 ps at P = 96 (``make synth-unit
-  UNIT=svl_cpr_loop P=96``), and the whole unit was not run at P = 96 with the
-  aid. Two rewrites were tried (``doc/timing.rst``). Synthesis builds the
+  UNIT=svl_cpr_loop P=96``). The whole unit at P = 96 with the aid was
+  stopped by the system for lack of memory and has no figure. Two rewrites were tried (``doc/timing.rst``). Synthesis builds the
   same long adds as ripple chains in some runs and as fast adders in others,
   which makes small rewrites unreliable. The proportional loop keeps its
   single cycle.

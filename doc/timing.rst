@@ -242,9 +242,9 @@ tag input through the gate to the no-lock hold. Run alone, that input carries
 the input delay of a port (625 ps), while in the unit the tag leaves a
 pipeline register. All 20 worst ends of that run start at the same input,
 and in the whole unit at P = 32 no path of ``svl_cpr_aid`` is among the 20
-worst ends. ``svl_cpr`` was not run whole at P = 96 with the aid, because the
-shared machine had about 5 GB of memory free at the time, and the unit at
-that build has three times the cells of the P = 32 run.
+worst ends. The whole unit at P = 96 with the aid (``make synth-unit UNIT=svl_cpr P=96``)
+was stopped by the system for lack of memory on the shared machine, so the
+unit has no P = 96 figure with the aid.
 
 Carrier recovery at P = 96
 --------------------------
