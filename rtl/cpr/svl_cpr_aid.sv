@@ -7,13 +7,13 @@ module svl_cpr_aid
     localparam int LOG_P = $clog2(P),
     localparam int PRE_W = QW + LOG_P + 1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  cpr_tag_t [   TAGS-1:0]            tag_i,     // DPLL tags of this polarization
-    input  logic     [      P-1:0][PRE_W-1:0] eps_i,     // lane errors, register ST_EPS
-    output logic     [ LOOP_W-1:0]            aid_o,     // a(c-AID_LAG) for the block at ST_RAMP
-    output logic                              lock_o,
-    output logic                              nolock_o   // one cycle, a DPLL clear is due
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  cpr_tag_t [  TAGS-1:0]            tag_i,    // DPLL tags of this polarization
+    input  logic     [     P-1:0][PRE_W-1:0] eps_i,    // lane errors, register ST_EPS
+    output logic     [LOOP_W-1:0]            aid_o,    // a(c-AID_LAG) for the block at ST_RAMP
+    output logic                             lock_o,
+    output logic                             nolock_o  // one cycle, a DPLL clear is due
 );
 
   `include "svl_assert.svh"
@@ -101,6 +101,9 @@ module svl_cpr_aid
     logic low;
     logic high;
     logic [AID_RUN_W:0] run_next;
+    logic [AID_IDLE_W-1:0] idle_next;
+    logic held;
+    logic due;
 
     average = tag.first ? '0 : average_q;
     gate_on = tag.first ? 1'b1 : gate_on_q;
@@ -123,11 +126,13 @@ module svl_cpr_aid
       run_new = AID_RUN_W'(run_next);
     end
 
-    if (hold_q && !tag.first) idle_new = '0;
-    else if (!gate_on_new) idle_new = '0;
-    else if (idle == '1) idle_new = idle;
-    else idle_new = idle + 1'b1;
-    fire = !(hold_q && !tag.first) && tag.nolock_blocks != 0 && idle_new == tag.nolock_blocks;
+    // The count and its compare are formed beside the gate, which then only
+    // selects them.
+    idle_next = (idle == '1) ? idle : idle + 1'b1;
+    held = hold_q && !tag.first;
+    due = !held && tag.nolock_blocks != 0 && idle_next == tag.nolock_blocks;
+    idle_new = (held || !gate_on_new) ? '0 : idle_next;
+    fire = due && gate_on_new;
 
     if (tag.aid_en && gate_on) begin
       increment = LOOP_W'($signed(sum_q)) << (FRAC_W - LOG_P - int'(tag.aid_shift));
