@@ -232,23 +232,26 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 11.4 dB
      - 1 to 5
-     - 0 of 5 usable. Pilot lock is found between cycles 1,260 and 2,648
-       and lost four to six times, with a decision SNR near 10 dB.
+     - 4 of 5 usable (decision SNR 10.63 to 10.98 dB, BER 4.3e-4 to
+       7.8e-4). Seed 3 locks only at cycle 3,016, after a timing time-out,
+       and loses lock twice.
    * - ``startup-ber-16qam``
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
-     - 0 of 5 usable. Pilot lock is found between cycles 1,774 and 3,008
-       and lost one to five times.
+     - 4 of 5 usable (decision SNR 17.06 to 17.16 dB, BER 8.3e-4 to
+       1.0e-3). Seed 4 never reaches pilot lock.
 
-Every run includes the CPR frequency aid and the timing acquisition time-out
-at their reset values. With the carrier recovery model as it was before the
-frequency aid, and nothing else changed, seed 16 of
-``startup-16qam`` is usable (BER 7.9e-6) and all five seeds of
-``startup-ber-qpsk`` are usable (decision SNR 10.17 to 10.98 dB, BER 4.4e-4
-to 1.6e-3), as are all five of ``startup-ber-16qam`` (decision SNR 17.06 to
-17.15 dB, BER 8.3e-4 to 1.0e-3). The failures are listed in
-``doc/known_issues.rst``.
+Every run includes the CPR frequency aid and the timing acquisition time-out.
+The RTL runs and the two runs at the SNR of BER 1e-3 take the aid at its
+reset values. The model runs at 30 dB took it at AID_SHIFT 4, AID_THRESH 64
+and NOLOCK_BLOCKS 0, because the testbench's reset table still held those
+placeholders. With the carrier recovery model as it was before the frequency
+aid, and nothing else changed, seed 16 of ``startup-16qam`` is usable (BER
+7.9e-6), and so are all five seeds of ``startup-ber-qpsk`` (decision SNR
+10.17 to 10.98 dB, first lock by cycle 2,734) and of ``startup-ber-16qam``
+(decision SNR 17.06 to 17.15 dB, first lock by cycle 1,404). The failures are
+listed in ``doc/known_issues.rst``.
 ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in CI.
 
 Loss of signal

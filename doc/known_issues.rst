@@ -28,20 +28,18 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
-- ``make startup-ber-qpsk`` (long, chain model). None of the five seeds
-  holds pilot lock at 11.4 dB from reset. The lock is found between cycles
-  1,260 and 2,648 and lost four to six times, at a decision SNR near 10 dB.
-  With the carrier recovery model as it was before the frequency aid, and
-  nothing else changed, all five seeds hold lock at 10.17 to 10.98 dB, so the
-  carrier recovery is the loop that fails first.
-- ``make startup-ber-16qam`` (long, chain model). None of the five seeds
-  holds pilot lock at 19.4 dB from reset (lock found between cycles 1,774 and
-  3,008 and lost one to five times). Without the frequency aid all five hold
-  lock at a decision SNR of 17.06 to 17.15 dB.
-- ``make startup-16qam`` (long, chain model). Seed 16 of 20 reaches a
-  decision SNR of 21.41 dB but shows a BER of 1.1e-3 in its last 1,000
-  cycles, which looks like carrier slips. Without the frequency aid the same
-  seed has a BER of 7.9e-6.
+- ``make startup-ber-qpsk`` and ``make startup-ber-16qam`` (long, chain
+  model). From reset at the SNR of BER 1e-3, with the CPR aid at its reset
+  values, seed 3 of QPSK (11.4 dB) locks only at cycle 3,016 of 4,000 and
+  loses lock twice, and seed 4 of 16QAM (19.4 dB) never locks. With the
+  carrier recovery model as it was before the frequency aid, and nothing else
+  changed, every seed of both holds lock and pilot lock is found two to three
+  times earlier, so the carrier recovery is the loop that fails first.
+- ``make startup-16qam`` (long, chain model, run with the placeholder aid
+  settings AID_SHIFT 4 and AID_THRESH 64). Seed 16 of 20 reaches a decision
+  SNR of 21.41 dB but shows a BER of 1.1e-3 in its last 1,000 cycles, which
+  looks like carrier slips. Without the frequency aid the same seed has a BER
+  of 7.9e-6. It has not been rerun at the aid's reset values.
 - Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
   changes a reset, restart or clear value that looks unobservable or shifts a
   sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
