@@ -423,9 +423,10 @@ These bounds were checked on the bit-true chain model with
 on any reading outside them. The loops acquire at 16 dB (QPSK) or 24 dB
 (16QAM) for the first half of each run, and the last 1,500 cycles are read,
 every 50 cycles for the SNR and every cycle for the other two. The run used
-the carrier recovery model without the frequency aid. With the aid, the two
-QPSK points at 10 and 11.4 dB do not hold pilot lock, so their readings could
-not be judged (``doc/known_issues.rst``).
+the carrier recovery model without the frequency aid. A run with the aid at
+placeholder settings (AID_THRESH 64) did not hold pilot lock at the QPSK
+points of 10 and 11.4 dB, and the readings with the aid at its reset values
+have not been judged.
 
 .. list-table::
    :header-rows: 1
