@@ -870,7 +870,8 @@ one), and each of those failed.
    * - ``sim-top_offset96``
      - 1 of 2 pass. Lock 792 cycles after the commit, latency 132,
        ``SNAP_CPR`` within 0.0001/T. At +0.1/T one symbol of 19,200 on X is
-       wrong (a known failure), at -0.1/T all are equal
+       wrong (a known failure), at -0.1/T all are equal. A second run of
+       +0.1/T with the acquisition time-out again had one wrong symbol on X
      - 395 s, 397 s
    * - ``sim-top_offset_qam_search`` (long)
      - 16QAM captured at +/-0.02/T, +/-0.04/T, +/-0.06/T, +/-0.08/T and
