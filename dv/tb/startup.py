@@ -1,6 +1,4 @@
 import argparse
-import os
-import re
 import time
 from dataclasses import replace
 
@@ -17,35 +15,17 @@ EQ_FINAL = 3  # ERR_DD on the equalizer sideband
 
 
 # REGISTER FIELDS
-REGS_SV = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "regs", "svl_regs.sv")
-
-
 def bits(word, lsb, width):
     return (word >> lsb) & ((1 << width) - 1)
 
 
-def rtl_reset(name, p):
-    """A reset localparam of the register block, sized literals and a P == 32 choice evaluated."""
-    with open(REGS_SV) as source:
-        text = re.search(rf"localparam\s+logic\s*(?:\[[^\]]*\])?\s*{name}\s*=\s*([^;]+);", source.read())[1]
-    text = re.sub(r"\d+'d(\d+)", r"\1", text)
-    text = re.sub(r"\d+'b([01]+)", lambda m: str(int(m[1], 2)), text)
-    choice = re.fullmatch(r"\s*\(P\s*==\s*(\d+)\)\s*\?\s*(\d+)\s*:\s*(\d+)\s*", text)
-    if choice:
-        return int(choice[2]) if p == int(choice[1]) else int(choice[3])
-    return int(text)
-
-
 def reset_fields(p):
-    """Unit fields at the register reset values of build P, decoded from the register map.
-
-    The timing time-out and the CPR aid come from the register block's own reset localparams.
-    """
+    """Unit fields at the register reset values of build P, decoded from the register map."""
     word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
     fe, tl, eq = word[regs.FE_CTRL], word[regs.TL_CTRL], word[regs.EQ_CTRL]
     los, lock, cent = word[regs.FE_LOS], word[regs.TL_LOCK], word[regs.TL_CENT]
     cma, conv, foe = word[regs.EQ_CMA_LEN], word[regs.EQ_CONV], word[regs.FOE_CTRL]
-    cpr, pilot = word[regs.CPR_CTRL], word[regs.PILOT_CTRL]
+    cpr, pilot, aid = word[regs.CPR_CTRL], word[regs.PILOT_CTRL], word[regs.CPR_AID]
     return {
         "fe": dict(dc_en=bits(fe, 0, 1), dc_shift=bits(fe, 4, 4), agc_en=bits(fe, 8, 1), agc_shift=bits(fe, 12, 4),
                    agc_target=word[regs.FE_AGC_TARGET], iq_shift=bits(fe, 24, 4), los_low=bits(los, 0, 16),
@@ -54,16 +34,16 @@ def reset_fields(p):
         "tl": dict(acq_en=bits(tl, 0, 1), acq_log2=bits(tl, 4, 4), kp_shift=bits(tl, 8, 5), ki_shift=bits(tl, 16, 5),
                    lock_win_log2=bits(tl, 24, 4), lock_on=bits(lock, 0, 16), lock_off=bits(lock, 16, 16),
                    cent_shift=bits(cent, 8, 5), cent_dead=bits(cent, 16, 8),
-                   acq_timeout=rtl_reset("TL_ACQ_TIMEOUT_RESET", p)),
+                   acq_timeout=bits(word[regs.TL_ACQ], 0, 16)),
         "eq": dict(freeze=bits(eq, 0, 1), dd_en=bits(eq, 1, 1), mu_cma_shift=bits(eq, 8, 5),
                    mu_dd_shift=bits(eq, 16, 5), mu_rde_shift=bits(eq, 24, 5), cma_x_updates=bits(cma, 0, 16),
                    cma_xy_updates=bits(cma, 16, 16), rde_updates=word[regs.EQ_RDE_LEN],
                    conv_thresh=bits(conv, 0, 16), conv_count=bits(conv, 16, 8), corr_thresh=word[regs.EQ_CORR]),
         "foe": dict(en=bits(foe, 0, 1), win_log2=bits(foe, 8, 4), avg_shift=bits(foe, 16, 4)),
         "cpr": dict(vv_en=bits(cpr, 0, 1), dpll_en=bits(cpr, 1, 1), l2=bits(cpr, 2, 1), vv_n=bits(cpr, 8, 5),
-                    kp_shift=bits(cpr, 16, 4), ki_shift=bits(cpr, 24, 5), aid_en=rtl_reset("AID_EN_RESET", p),
-                    aid_shift=rtl_reset("AID_SHIFT_RESET", p), aid_count=rtl_reset("AID_COUNT_RESET", p),
-                    aid_thresh=rtl_reset("AID_THRESH_RESET", p), nolock_blocks=rtl_reset("NOLOCK_RESET", p)),
+                    kp_shift=bits(cpr, 16, 4), ki_shift=bits(cpr, 24, 5), aid_en=bits(aid, 0, 1),
+                    aid_shift=bits(aid, 4, 4), aid_count=bits(aid, 8, 8), aid_thresh=bits(aid, 16, 16),
+                    nolock_blocks=bits(word[regs.CPR_NOLOCK], 0, 16)),
         "pilot": dict(spacing=bits(pilot, 0, 9), lock_count=bits(pilot, 12, 4), err_limit=bits(pilot, 16, 6),
                       diff_en=bits(pilot, 24, 1)),
         "demap": dict(noise_shift=word[regs.DEMAP_CTRL]),
