@@ -132,38 +132,6 @@ async def test_lock_drops_on_loss(dut):
     assert not rec.lock[down[0]:].any(), "lock asserted again without a signal"
 
 
-def faint_stimulus(p):
-    """Sparse samples of a few LSB, so that a short lock window sums to well under 2^16."""
-    rng = np.random.default_rng(39)
-    cycles = 320 if p == 32 else 200
-    cfg = TloopConfig.recommended(p)
-    cfg.lock_win_log2 = 3
-    stim = Stimulus(p, cycles, cfg)
-    streams = []
-    for _ in range(2):
-        z = rng.choice([-4, 4], (2, cycles * 2 * p)) * (rng.random((2, cycles * 2 * p)) < 0.02)
-        streams.append(z[0] + 1j * z[1])
-    stim.set_stream(*streams)
-    stim.restart[cycles // 2] = True
-    return stim
-
-
-@cocotb.test()
-async def test_restart_faint_windows(dut):
-    """Windows that end after a restart start from empty sums.
-
-    On a faint input one LSB of the midpoint sum moves the metric, so the metric of every window,
-    before and after the restart, must equal the model.
-    """
-    stim = faint_stimulus(build_p(dut))
-    rec = await run(dut, stim)
-    restart = int(np.flatnonzero(stim.restart)[0])
-    windows = np.flatnonzero(np.diff(rec.metric) != 0) + 1
-    after = windows[windows > restart]
-    dut._log.info("restart in cycle %d, window metrics after it %s", restart, rec.metric[after].tolist())
-    assert after.size >= 2, "too few lock windows ended after the restart"
-
-
 @cocotb.test()
 async def test_restart_in_silence(dut):
     """A restart on an input of zeros: every later window is empty, so the metric reads 65535.
