@@ -17,6 +17,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f rtl/*/*.f dv/t
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/equiv.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
@@ -84,8 +85,9 @@ test: $(TESTS:%=test-%)
 # MUTANTS
 # Each row of dv/mutants/table.tsv is applied to a copy of the RTL and must be
 # caught by its test.
+MUTANT_JOBS ?= 4
 mutants:
-	$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants
+	$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
 
 mutants-equiv:
 	cd dv/mutants && $(PYTHON) equiv.py $(abspath $(BUILD))/mutants-equiv

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent to the RTL with eqy, one unit module at a time.
+"""Prove surviving mutants equivalent to the RTL from reset, one module at a time.
 
 dv/mutants/equivalent.tsv names each row with the module and parameter to check.
+The check itself is the make target equiv-run. Only a proof counts: a difference,
+an undecided search or a run that fails leaves the row unproved.
 """
+import argparse
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -10,15 +14,18 @@ from pathlib import Path
 from run import ROOT, apply, rows
 
 LIST = ROOT / "dv" / "mutants" / "equivalent.tsv"
+VERDICTS = {0: "equivalent", 1: "differs"}
 
+# Rows that the equivalence checker could not decide are proved with eqy, on the
+# mutated module alone.
 EQY = """[gold]
-read_slang -D SYNTHESIS -I . {sources} gold.sv --top {top} -G {param}
+read_slang -D SYNTHESIS -I src src/rtl__svl_pkg.sv {packages} gold.sv --top {top} -G {param}
 prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS -I . {sources} gate.sv --top {top} -G {param}
+read_slang -D SYNTHESIS -I src src/rtl__svl_pkg.sv {packages} gate.sv --top {top} -G {param}
 prep -top {top}
 memory_map
 opt_clean
@@ -30,44 +37,103 @@ engine smtbmc bitwuzla
 """
 
 
-def unit_sources(path):
-    """Package, common header and the unit's own packages ahead of the mutated file."""
-    unit = Path(path).parent
-    listed = (ROOT / unit / "sources.f").read_text().split()
-    return [ROOT / "rtl" / "svl_pkg.sv"] + [ROOT / f for f in listed if f.endswith("_pkg.sv")]
+def prove_with_eqy(folder, row, top, param):
+    """Prove one row with eqy in folder/in; True when eqy passes."""
+    work = folder / "in"
+    shutil.copy(ROOT / row["path"], work / "gold.sv")
+    shutil.copy(next((work / "gate").iterdir()), work / "gate.sv")
+    unit = Path(row["path"]).parent
+    packages = [f"src/{f.replace('/', '__')}" for f in (ROOT / unit / "sources.f").read_text().split()
+                if f.endswith("_pkg.sv")]
+    (work / "check.eqy").write_text(EQY.format(packages=" ".join(packages), top=top, param=param))
+    proc = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True)
+    return proc.returncode == 0
 
 
-def main(work):
+def design_files():
+    """Every file of rtl/svl.f in order, with the include folder."""
+    files = []
+
+    def expand(listing):
+        for word in listing.read_text().split():
+            if word == "-f" or word.startswith("+incdir+"):
+                continue
+            if word.endswith(".f"):
+                expand(ROOT / word)
+            else:
+                files.append(word)
+
+    expand(ROOT / "rtl" / "svl.f")
+    return files
+
+
+def prepare(folder, row):
+    """Copy the sources into folder/in and write the gold and gate file lists."""
+    source_dir = folder / "in" / "src"
+    gate_dir = folder / "in" / "gate"
+    source_dir.mkdir(parents=True)
+    gate_dir.mkdir()
+    shutil.copy(ROOT / "rtl" / "common" / "svl_assert.svh", source_dir)
+    original = (ROOT / row["path"]).read_text()
+    mutated = apply(row, original)
+    if mutated is None:
+        return False
+    gold, gate = ["+incdir+in/src"], ["+incdir+in/src"]
+    for name in design_files():
+        copy = Path(name.replace("/", "__"))
+        shutil.copy(ROOT / name, source_dir / copy)
+        gold.append(f"in/src/{copy}")
+        if name == row["path"]:
+            (gate_dir / copy).write_text(mutated)
+            gate.append(f"in/gate/{copy}")
+        else:
+            gate.append(f"in/src/{copy}")
+    (folder / "in" / "gold.f").write_text("\n".join(gold) + "\n")
+    (folder / "in" / "gate.f").write_text("\n".join(gate) + "\n")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", nargs="?", default=str(ROOT / "build" / "mutants-equiv"))
+    parser.add_argument("--ids", nargs="*", help="check only these rows")
+    args = parser.parse_args()
+
     table = {r["id"]: r for r in rows()}
     failed = 0
     for line in LIST.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
-        ident, top, param = line.split("\t")[:3]
+        ident, top, param, reset, checker = (line.split("\t") + ["rst_ni", "eqcheck"])[:5]
+        if args.ids and ident not in args.ids:
+            continue
+        param = "" if param == "-" else param
         row = table[ident]
-        folder = Path(work) / ident
-        subprocess.run(["rm", "-rf", str(folder)], check=True)
+        folder = Path(args.work).resolve() / ident
+        shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
-        sources = unit_sources(row["path"])
-        for source in sources + [ROOT / "rtl" / "common" / "svl_assert.svh"]:
-            (folder / source.name).write_text(source.read_text())
-        original = (ROOT / row["path"]).read_text()
-        (folder / "gold.sv").write_text(original)
-        mutated = apply(row, original)
-        if mutated is None:
+        if not prepare(folder, row):
             print(f"{ident}: line gone")
             failed += 1
             continue
-        (folder / "gate.sv").write_text(mutated)
-        (folder / "check.eqy").write_text(EQY.format(
-            sources=" ".join(s.name for s in sources), top=top, param=param))
-        proc = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, capture_output=True, text=True)
-        verdict = "equivalent" if proc.returncode == 0 else "not proved"
-        failed += proc.returncode != 0
+        if checker == "eqy":
+            verdict = "equivalent (eqy)" if prove_with_eqy(folder, row, top, param) else "not proved (eqy)"
+            failed += not verdict.startswith("equivalent")
+            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
+            continue
+        proc = subprocess.run(["make", "-s", "-C", str(ROOT), "equiv-run", f"EQUIV_DIR={folder}",
+                               f"EQUIV_TOP={top}", f"EQUIV_PARAM={param}",
+                               f"EQUIV_RESET={'' if reset == '-' else reset}"],
+                              capture_output=True, text=True)
+        code = (folder / "exit.txt").read_text().strip() if (folder / "exit.txt").exists() else ""
+        verdict = VERDICTS.get(int(code), "undecided") if code else "not run"
+        if proc.returncode != 0 and verdict == "equivalent":
+            verdict = "not run"
+        failed += verdict != "equivalent"
         print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
     print(f"mutant equivalence proofs: {'pass' if failed == 0 else 'FAIL'}")
     return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1] if len(sys.argv) > 1 else str(ROOT / "build" / "mutants-equiv")))
+    sys.exit(main())
