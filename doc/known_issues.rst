@@ -28,10 +28,10 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
-- Mutants M17, M23, M31, M37, M38 and M40 survive (``make mutants``). Each
-  changes a reset, restart or clear value that looks unobservable or shifts a
-  sum by one LSB, and none is proved (eqy did not prove M38 or M40). They are
-  listed as ``mutant:`` entries.
+- Mutants M31, M38 and M40 survive (``make mutants``). Each changes the reset
+  value of a register that is reloaded before it is read, so no test can see
+  it, and the equivalence check ran out of its budget on each
+  (``doc/mutants.rst``). They are listed as ``mutant:`` entries.
 
 Targets and conflicts
 ---------------------
@@ -78,8 +78,11 @@ Slow-corner synthesis of each unit alone (figures and targets in
   proportional loop at P = 96 is not among the paths that miss.
 - The whole design has not been synthesized as one run. Every unit plus the
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
-  macros at P = 32. At P = 96 only svl_cpr, svl_pilot, svl_demap, svl_fe and
-  svl_interp were synthesized, and all but svl_cpr meet.
+  macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) has
+  not been run to the end. svl_cd and svl_eq are incomplete, svl_foe misses
+  by 66 ps on a revision before its last change, and the coefficient
+  product of svl_cd misses by 397 ps as a sub-module alone, from a port that
+  is a register inside the unit (``doc/timing.rst``).
 - Hold, the fast corner, layout (``make pnr``) and the equivalence check of
   netlists have not been run.
 
@@ -160,8 +163,9 @@ Verification gaps
   assignments is barely measured by line coverage, and toggle and expression
   coverage are not measured. Arms that end in a ``return`` are excluded because
   Verilator 5.052 never counts them.
-- The mutant draw does not skip continuation lines of multi-line assertions
-  (row M10 mutates one).
+- Row M10 mutates a continuation line of a multi-line assertion, from a draw
+  made before such lines were skipped. It stays in the table, as rows are only
+  ever added.
 - The bit-true comparison of the chain model with the RTL covers one QPSK
   scenario (``make sim-top_bittrue``) and the BER setting
   (``make sim-top_ber``) at P = 32, and the 16QAM start-up at P = 96 up to
