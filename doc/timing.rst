@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The design is synthesized unit by unit, or whole as ``svl_top``, at the slow
+The design is synthesized unit by unit and added up, at the slow
 ASAP7 corner (SS libraries, RVT cells) against the one 320 MHz clock on
 ``clk_i``. Layout has not been run, so every figure here comes from synthesis
 and its own timing.
@@ -13,19 +13,23 @@ and its own timing.
      - what it synthesizes
    * - ``make synth-unit UNIT=<module> P=<n>``
      - one module alone, with ``P`` as its parameter
-   * - ``make synth P=<n>``
-     - ``svl_top`` with all units
    * - ``make synth-glue P=<n>``
-     - ``svl_top`` with every unit a black box, that is the registers, the
-       monitor and the glue between the units
+     - ``svl_top`` with every unit a black box, that is the glue between the
+       units
+   * - ``make synth P=<n>``
+     - the whole design bottom-up, row by row of ``syn/hierarchy.tsv``, then
+       the table of units and total
+   * - ``make synth-part P=<n> RUN=<row>``
+     - one row of ``syn/hierarchy.tsv``
 
 Each run writes its netlist and reports to ``$(BUILD)/synth/<module>_P<n>/``
-and prints a summary of cells, worst setup slack and the worst path.
+(``$(BUILD)/synth/P<n>/<row>/`` for the rows of the plan) and prints a
+summary of cells, worst setup slack and the worst path.
 
 Constraints
 -----------
 
-The constraints are in ``syn/svl.sdc`` and serve both targets.
+The constraints of a unit and of the top are in ``syn/svl.sdc``.
 
 - One clock of 3125 ps on ``clk_i``. The ASAP7 libraries count time in
   picoseconds.
@@ -40,6 +44,16 @@ The constraints are in ``syn/svl.sdc`` and serve both targets.
 A unit that is synthesized alone sees the full 625 ps at its inputs, although
 most of its inputs leave a register of the neighbouring unit. Paths from input
 ports are therefore pessimistic in unit runs.
+
+A sub-module that the bottom-up build runs alone takes ``syn/svl_part.sdc``
+instead. Its ports meet registers or macro outputs inside its unit, so every
+port has a delay of 250 ps, which covers the macros' read time of 218 ps. The
+run of the unit itself treats its boxed sub-modules as the synthesis tool
+does for a box without a timing model, with outputs valid at 0.4 and inputs
+due at 0.6 of the period. A path that crosses a box is therefore timed in two
+parts against these estimates, and a path from a port of a sub-module that
+fans out widely is pessimistic, because the port cannot be copied the way a
+register can.
 
 Memories
 --------
@@ -157,6 +171,207 @@ Each run gives two setup slacks.
 
 We treat a negative report slack as a miss. The worst path in the tables is the
 one of the report.
+
+Whole design at P = 96
+----------------------
+
+The large build does not fit one synthesis run on a 24 GB machine, so
+``make synth P=96`` builds it bottom-up from ``syn/hierarchy.tsv``. Most
+units run whole. ``svl_cd``, ``svl_eq`` and ``svl_cpr`` run by their largest
+sub-modules: each unique sub-module is synthesized once with the parameters
+of its instance and counted once per instance, and the unit itself runs with
+those sub-modules as black boxes. The glue is ``svl_top`` with every unit a
+black box, which leaves the reset synchronizer and the wiring between the
+units. Every run uses four threads, one at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - form
+   * - ``svl_cd``
+     - ``svl_cd_fft`` (forward and inverse, two of each), ``svl_cd_cmul`` and
+       ``svl_cd_bfp`` (two each), and the unit with those boxed
+   * - ``svl_eq``
+     - ``svl_eq_fir`` and ``svl_eq_grad`` (two each), ``svl_eq_stat``, and the
+       unit with those boxed
+   * - ``svl_cpr``
+     - ``svl_cpr_vv``, ``svl_cpr_dpll`` and ``svl_cpr_rotate`` (two each), and
+       the unit with those boxed
+   * - every other unit and the glue
+     - whole
+
+The rows below were run on this source, except where a row names an earlier
+run. Area is the cell area in square micrometres.
+
+.. list-table:: Units at P = 96
+   :header-rows: 1
+
+   * - unit
+     - cells (registers)
+     - macros
+     - area
+     - report slack
+     - worst path
+     - target
+   * - ``svl_fe`` (``63a84a2``)
+     - 1,460,148 (146,809)
+     - 0
+     - not reported
+     - +266 ps
+     - ``cfg_i[217]`` to ``g_frac[3].u_frac.early_q[3262]``
+     - ``make synth-unit UNIT=svl_fe P=96``
+   * - ``svl_cd``
+     - not complete
+     -
+     -
+     -
+     - runs done: ``svl_cd.cmul``, ``svl_cd.bfp``
+     - ``make synth P=96``
+   * - ``svl_interp`` (``d5c4327``)
+     - 1,249,225 (194,304)
+     - 0
+     - not reported
+     - +45 ps
+     - ``g_out[149].u_yi.mu2_q[2]`` to ``g_out[149].u_xi.v1_q[14]``
+     - ``make synth-unit UNIT=svl_interp P=96``
+   * - ``svl_ebuf``
+     - 154,026 (23,143)
+     - 0
+     - 19,703
+     - +485 ps
+     - ``side_i[1]`` to ``wr_q[47]``
+     - ``make synth-part P=96 RUN=svl_ebuf``
+   * - ``svl_tloop``
+     - 417,752 (53,401)
+     - 0
+     - 61,416
+     - +60 ps
+     - ``u_est.prod_ri_q[4]`` to ``u_est.acc_im_q[39]``
+     - ``make synth-part P=96 RUN=svl_tloop``
+   * - ``svl_eq``
+     - not complete
+     -
+     -
+     -
+     - runs done: none
+     - ``make synth P=96``
+   * - ``svl_foe`` (``89d8030``)
+     - 1,000,097 (93,158)
+     - 0
+     - 141,683
+     - -66 ps
+     - ``u_est.s1_q[1171]`` to ``u_est.q1_re_q[890]``
+     - ``make synth-part P=96 RUN=svl_foe``
+   * - ``svl_cpr`` (``3cf90e2``)
+     - 2,990,613 (643,921)
+     - 0
+     - not reported
+     - -95 ps
+     - ``g_pol[0].u_dpll.u_loop.g_ramp[10].ramp_freq_q[4]`` to ``g_pol[0].u_dpll.low_q[1203]``
+     - ``make synth-unit UNIT=svl_cpr P=96``
+   * - ``svl_pilot`` (``8b67b09``)
+     - 239,623 (63,736)
+     - 0
+     - not reported
+     - +70 ps
+     - ``g_pol[1].u_search.found_off_o[0]`` to ``g_pol[1].u_lock.window_count_q[5]``
+     - ``make synth-unit UNIT=svl_pilot P=96``
+   * - ``svl_demap`` (``784763d``)
+     - 545,687 (53,595)
+     - 105
+     - not reported
+     - +33 ps
+     - ``g_noise[1].u_noise.noise_q[1]`` to ``g_noise[1].u_noise.noise_q[30]``
+     - ``make synth-unit UNIT=svl_demap P=96``
+   * - ``svl_regs``
+     - 3,761 (964)
+     - 0
+     - 625
+     - +765 ps
+     - ``paddr_i[11]`` to ``prdata_o[1]``
+     - ``make synth-part P=96 RUN=svl_regs``
+   * - ``svl_mon``
+     - 3,238 (1,024)
+     - 0
+     - 570
+     - +1560 ps
+     - ``u_snr.diff_q[9]`` to ``u_snr.snr_o[0]``
+     - ``make synth-part P=96 RUN=svl_mon``
+   * - ``svl_top`` glue
+     - 20 (3)
+     - 0
+     - 1
+     - +2984 ps
+     - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
+     - ``make synth-part P=96 RUN=glue``
+
+.. list-table:: Sub-module runs of ``svl_cd`` at P = 96
+   :header-rows: 1
+
+   * - row
+     - instances
+     - cells (registers)
+     - area
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``svl_cd.cmul``
+     - 2
+     - 585,561 (58,890)
+     - 84,566
+     - -397 ps
+     - +180 ps
+     - ``data_i[5545]`` to ``hi_q[16654]``
+     - ``make synth-part P=96 RUN=svl_cd.cmul``
+   * - ``svl_cd.bfp``
+     - 2
+     - 109,582 (17,932)
+     - 13,874
+     - +1165 ps
+     - +368 ps
+     - ``shift_q[1]`` to ``data_o[176]``
+     - ``make synth-part P=96 RUN=svl_cd.bfp``
+
+The large build has no total yet. The rows of ``svl_cd`` and ``svl_eq`` that
+are missing (``svl_cd.fft``, ``svl_cd.ifft``, the ``svl_cd`` unit run, and
+every row of ``svl_eq``) and the sub-module rows of ``svl_cpr`` were not run,
+because the machine was shared and one run (``svl_foe`` on ``23ceadb``) was
+stopped when memory ran out. The units that ran here add up to 1,578,894
+cells (171,693 registers) and 223,997 square micrometres, and the five units
+from earlier runs add 6,485,296 cells (1,102,365 registers) and 105 macros.
+``svl_cd_bfp`` ran with the constraints of a unit, before the sub-module
+constraints existed, so its input paths carry 625 ps.
+
+At P = 96 the clock is missed by these rows.
+
+- ``svl_cd.cmul``: -397 ps from the data port into the high-byte products.
+  The port drives 25 loads and the synthesis tool builds a buffer tree behind
+  it, where inside ``svl_cd`` the same bits leave the output registers of the
+  FFT, which it can copy. The per-bin logic is the same as at P = 32, where
+  the whole unit met the clock with no coefficient product among its 20
+  worst ends. This row needs a run of ``svl_cd`` with the products in place
+  before it counts as a miss.
+- ``svl_foe``: -66 ps on ``89d8030``, from the squares ``s1_q`` into the real
+  part of the fourth power ``q1_re_q``, behind a register that drives 25
+  loads and an inverter that drives 31. ``23ceadb`` holds the squares in two
+  kept copies, one for each part of the fourth power, but its run did not
+  finish.
+- ``svl_cpr``: -95 ps on ``3cf90e2`` (see below).
+
+``svl_foe`` first missed by 261 ps on P = 96 in the derotation, where the
+complex product, the rounding and the saturation of each lane shared a
+cycle behind symbol registers with 21 loads
+(``u_rot.y_q[6385]`` to ``u_rot.y_o[1790]``, ``make synth-unit UNIT=svl_foe
+P=96`` on ``ad3df92``). The four products now have a register stage of their
+own, and the table lookup moves into the cycle of the phase sum, so the
+derotation keeps its four cycles and its results bit for bit. The
+derotation is no longer among the 20 worst ends.
+
+``svl_tloop`` meets the clock with 60 ps to spare, on the spectral-line
+estimator as at P = 32. ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
+meet it with wide margins.
 
 Carrier recovery at P = 96
 --------------------------
@@ -457,16 +672,14 @@ Not run
 
 The following were not run, so no figure here stands for them.
 
-- ``make synth`` for the whole design, at either build. The units alone take
-  7.5 million cells at P = 32, ``svl_eq`` and ``svl_cd`` each took 13 to 17
-  minutes and about 7 to 9.5 GB, and the machine's 24 GB are shared, so the
-  whole design fits neither the memory nor the time at hand. The units and
-  the glue above stand for it.
-- Units at P = 96, except ``svl_cpr``, ``svl_pilot``, ``svl_demap``,
-  ``svl_fe`` and ``svl_interp``. ``svl_cpr_loop`` alone was not run on
-  ``3cf90e2``.
+- The whole design as one run, at either build. ``svl_eq`` and ``svl_cd``
+  alone took 13 to 17 minutes and about 7 to 9.5 GB at P = 32, so the
+  machine's shared 24 GB hold neither build whole. ``make synth`` builds
+  them bottom-up instead, and at P = 96 it has not been run to the end (see
+  above). The small build has not been run bottom-up, so its table above
+  still comes from the unit runs.
+- ``svl_cpr_loop`` alone on ``3cf90e2``.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
-The units keep changing, so each figure belongs to its own run. The P = 96
-figures in this document come from earlier runs by the owners of those units.
+The units keep changing, so each figure belongs to its own run.
