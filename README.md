@@ -111,11 +111,12 @@ Verification beyond the tests, each run by `make ci`:
 |---|---|---|
 | line and branch coverage on Verilator, all tests | 99.3% of lines and 98.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
-| 30 deliberate RTL faults | 21 killed, 1 proved equivalent, 2 waived, 6 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
+| 30 deliberate RTL faults | 22 killed, 2 proved equivalent, 2 waived, 3 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
-(`make synth-unit`). Every unit meets the clock there but `svl_cpr`, which
-misses by 65 ps (small build) and 95 ps (large build) (known issues).
+(`make synth-unit`, and `make synth P=96` for the large build bottom-up).
+Every unit meets the clock at the small build but `svl_cpr`, which misses by
+65 ps. The large build is not complete yet (known issues).
 
 ## Known issues
 
