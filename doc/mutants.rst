@@ -97,5 +97,9 @@ heavily loaded machine. The ``tlock`` runs of M31 and M37 reached the
 900 s limit there and count as failures of that run, so M37's kill comes from
 a run of ``test_tlock.test_restart_in_silence`` alone
 (``COCOTB_TEST_FILTER=test_restart_in_silence``), which fails on the mutant
-through the detector's assertion. Rows drawn before the change of the draw
+through the detector's assertion. On the source of that run the timing
+loop's configuration word in the package had gained ``acq_timeout`` and the
+loop model had not yet, so the older tests of ``timing`` and ``tlock`` failed
+before any mutant was applied. The kills of M03, M16, M39 and M41 in that run
+therefore say nothing until the model follows the package. Rows drawn before the change of the draw
 are kept, so M10 still mutates a continuation line of an assertion.
