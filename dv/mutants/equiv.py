@@ -104,7 +104,7 @@ def main():
     for line in LIST.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
-        ident, top, param, reset, checker = (line.split("\t") + ["rst_ni", "eqcheck"])[:5]
+        ident, top, param, reset, checker = (line.split("\t") + ["rst_ni", "-"])[:5]
         if args.ids and ident not in args.ids:
             continue
         param = "" if param == "-" else param
