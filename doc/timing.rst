@@ -201,8 +201,8 @@ units. Every run uses four threads, one at a time.
    * - every other unit and the glue
      - whole
 
-The rows below were run on this source, except where a row names an earlier
-run. Area is the cell area in square micrometres.
+The rows below were run on ``23ceadb`` or on sources with the same RTL for
+the unit, except where a row names an earlier run. Area is the cell area in square micrometres.
 
 .. list-table:: Units at P = 96
    :header-rows: 1
@@ -256,12 +256,12 @@ run. Area is the cell area in square micrometres.
      -
      - runs done: none
      - ``make synth P=96``
-   * - ``svl_foe`` (``89d8030``)
-     - 1,000,097 (93,158)
+   * - ``svl_foe``
+     - 1,047,759 (100,070)
      - 0
-     - 141,683
-     - -66 ps
-     - ``u_est.s1_q[1171]`` to ``u_est.q1_re_q[890]``
+     - 146,172
+     - +45 ps
+     - ``u_phase_pipe.g_regs.stage_q[21]`` to ``u_rot.trig_q[991]``
      - ``make synth-part P=96 RUN=svl_foe``
    * - ``svl_cpr`` (``3cf90e2``)
      - 2,990,613 (643,921)
@@ -337,12 +337,12 @@ run. Area is the cell area in square micrometres.
 The large build has no total yet. The rows of ``svl_cd`` and ``svl_eq`` that
 are missing (``svl_cd.fft``, ``svl_cd.ifft``, the ``svl_cd`` unit run, and
 every row of ``svl_eq``) and the sub-module rows of ``svl_cpr`` were not run,
-because the machine was shared and one run (``svl_foe`` on ``23ceadb``) was
-stopped when memory ran out. The units that ran here add up to 1,578,894
-cells (171,693 registers) and 223,997 square micrometres, and the five units
-from earlier runs add 6,485,296 cells (1,102,365 registers) and 105 macros.
-``svl_cd_bfp`` ran with the constraints of a unit, before the sub-module
-constraints existed, so its input paths carry 625 ps.
+because the machine was shared and one run was stopped when memory ran out.
+The units that ran here add up to 1,626,556 cells (178,605 registers) and
+228,486 square micrometres, and the five units from earlier runs add
+6,485,296 cells (1,102,365 registers) and 105 macros. ``svl_cd_bfp`` ran with
+the constraints of a unit, before the sub-module constraints existed, so its
+input paths carry 625 ps.
 
 At P = 96 the clock is missed by these rows.
 
@@ -353,21 +353,24 @@ At P = 96 the clock is missed by these rows.
   the whole unit met the clock with no coefficient product among its 20
   worst ends. This row needs a run of ``svl_cd`` with the products in place
   before it counts as a miss.
-- ``svl_foe``: -66 ps on ``89d8030``, from the squares ``s1_q`` into the real
-  part of the fourth power ``q1_re_q``, behind a register that drives 25
-  loads and an inverter that drives 31. ``23ceadb`` holds the squares in two
-  kept copies, one for each part of the fourth power, but its run did not
-  finish.
 - ``svl_cpr``: -95 ps on ``3cf90e2`` (see below).
 
-``svl_foe`` first missed by 261 ps on P = 96 in the derotation, where the
-complex product, the rounding and the saturation of each lane shared a
-cycle behind symbol registers with 21 loads
-(``u_rot.y_q[6385]`` to ``u_rot.y_o[1790]``, ``make synth-unit UNIT=svl_foe
-P=96`` on ``ad3df92``). The four products now have a register stage of their
-own, and the table lookup moves into the cycle of the phase sum, so the
-derotation keeps its four cycles and its results bit for bit. The
-derotation is no longer among the 20 worst ends.
+``svl_foe`` missed by 261 ps at first, in the derotation, where the complex
+product, the rounding and the saturation of each lane shared a cycle behind
+symbol registers with 21 loads (``u_rot.y_q[6385]`` to ``u_rot.y_o[1790]``,
+``make synth-unit UNIT=svl_foe P=96`` on ``ad3df92``). Two changes close it
+without a change of ``LAT_FOE`` or of any result.
+
+- The four products of the derotation have a register stage of their own,
+  and the table lookup moves into the cycle of the phase sum, so the
+  derotation keeps its four cycles. This alone gave -66 ps on ``89d8030``
+  (``make synth-part P=96 RUN=svl_foe``),
+  from the squares ``s1_q`` into the real part of the fourth power
+  ``q1_re_q`` in the estimator, behind a register with 25 loads and an
+  inverter with 31.
+- The squares are held in two copies, one for each part of the fourth power,
+  kept apart in synthesis by an attribute. The unit then meets the clock with
+  45 ps to spare, on the table lookup of the derotation.
 
 ``svl_tloop`` meets the clock with 60 ps to spare, on the spectral-line
 estimator as at P = 32. ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
@@ -679,6 +682,8 @@ The following were not run, so no figure here stands for them.
   above). The small build has not been run bottom-up, so its table above
   still comes from the unit runs.
 - ``svl_cpr_loop`` alone on ``3cf90e2``.
+- ``svl_foe`` at P = 32 after the two changes above. Its row in the small
+  build's table is from before them.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
