@@ -226,7 +226,7 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      -
      -
      -
-     - runs done: ``svl_cd.cmul``, ``svl_cd.bfp``
+     - runs done: ``svl_cd.cmul``, ``svl_cd.bfp``, ``svl_cd``
      - ``make synth P=96``
    * - ``svl_interp`` (``d5c4327``)
      - 1,249,225 (194,304)
@@ -254,7 +254,7 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      -
      -
      -
-     - runs done: none
+     - runs done: ``svl_eq.grad``, ``svl_eq.stat``, ``svl_eq``
      - ``make synth P=96``
    * - ``svl_foe``
      - 1,047,759 (100,070)
@@ -306,7 +306,7 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
      - ``make synth-part P=96 RUN=glue``
 
-.. list-table:: Sub-module runs of ``svl_cd`` at P = 96
+.. list-table:: Sub-module and unit runs of the units built by parts, P = 96
    :header-rows: 1
 
    * - row
@@ -327,22 +327,54 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - ``make synth-part P=96 RUN=svl_cd.cmul``
    * - ``svl_cd.bfp``
      - 2
-     - 109,582 (17,932)
+     - 109,556 (17,932)
      - 13,874
-     - +1165 ps
-     - +368 ps
-     - ``shift_q[1]`` to ``data_o[176]``
+     - +1356 ps
+     - +868 ps
+     - ``shift_q[1]`` to ``data_o[325]``
      - ``make synth-part P=96 RUN=svl_cd.bfp``
+   * - ``svl_cd``
+     - 1
+     - 398,573 (69,748)
+     - 55,015
+     - +1269 ps
+     - +18 ps
+     - ``coef_we_i`` to ``u_coef.g_bin[22].g_copy[2].copy_q[0]``
+     - ``make synth-part P=96 RUN=svl_cd``
+   * - ``svl_eq.grad``
+     - 2
+     - 572,411 (49,964)
+     - 86,924
+     - -291 ps
+     - +57 ps
+     - ``slice_a_q[2961]`` to ``prod_a_re_q[2791]``
+     - ``make synth-part P=96 RUN=svl_eq.grad``
+   * - ``svl_eq.stat``
+     - 1
+     - 29,501 (5,717)
+     - 4,420
+     - +999 ps
+     - +1303 ps
+     - ``x_i[158]`` to ``sq_re_q[159]``
+     - ``make synth-part P=96 RUN=svl_eq.stat``
+   * - ``svl_eq``
+     - 1
+     - 169,694 (49,275)
+     - 50,812
+     - -61 ps
+     - +15 ps
+     - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1202]``
+     - ``make synth-part P=96 RUN=svl_eq``
 
-The large build has no total yet. The rows of ``svl_cd`` and ``svl_eq`` that
-are missing (``svl_cd.fft``, ``svl_cd.ifft``, the ``svl_cd`` unit run, and
-every row of ``svl_eq``) and the sub-module rows of ``svl_cpr`` were not run,
-because the machine was shared and one run was stopped when memory ran out.
-The units that ran here add up to 1,626,556 cells (178,605 registers) and
-228,486 square micrometres, and the five units from earlier runs add
-6,485,296 cells (1,102,365 registers) and 105 macros. ``svl_cd_bfp`` ran with
-the constraints of a unit, before the sub-module constraints existed, so its
-input paths carry 625 ps.
+The large build has no total yet. ``svl_cd.fft`` and ``svl_cd.ifft``,
+``svl_eq.fir`` and the sub-module rows of ``svl_cpr`` were not run to the
+end, because the machine was shared and one run was stopped when memory ran
+out. Without them, the units that are complete here (``svl_ebuf``,
+``svl_tloop``, ``svl_foe``, ``svl_regs``, ``svl_mon`` and the glue) add up to
+1,626,556 cells (178,605 registers) and 228,486 square micrometres, and the
+five units from earlier runs add 6,485,296 cells (1,102,365 registers) and
+105 macros. The ``svl_cd`` rows that ran add 1,788,807 cells, the ``svl_eq``
+rows 1,344,017 cells and 103 macros.
 
 At P = 96 the clock is missed by these rows.
 
@@ -353,6 +385,12 @@ At P = 96 the clock is missed by these rows.
   the whole unit met the clock with no coefficient product among its 20
   worst ends. This row needs a run of ``svl_cd`` with the products in place
   before it counts as a miss.
+- ``svl_eq.grad``: -291 ps from a slice register of the gradient into its
+  product (``slice_a_q`` to ``prod_a_re_q``), behind 21, 12 and 41 loads.
+- ``svl_eq``: -61 ps on the tap update of the adaptation (``u_adapt.pend_q``
+  to ``u_adapt.tap_q``), where ``pend_q`` selects the base of every tap
+  through one buffer with 127 loads. The same path had 81 ps to spare at
+  P = 32.
 - ``svl_cpr``: -95 ps on ``3cf90e2`` (see below).
 
 ``svl_foe`` missed by 261 ps at first, in the derotation, where the complex
