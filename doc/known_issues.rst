@@ -80,7 +80,7 @@ Slow-corner synthesis of each unit alone (figures and targets in
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
   macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) has
   not been run to the end, and svl_cd and svl_eq are incomplete. The
-  gradient products of svl_eq miss by 291 ps and its tap update by 61 ps,
+  filter and gradient products of svl_eq miss by 438 and 291 ps and its tap update by 61 ps,
   and the coefficient product of svl_cd misses by 397 ps as a sub-module
   alone, from a port that is a register inside the unit
   (``doc/timing.rst``).

@@ -226,7 +226,7 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      -
      -
      -
-     - runs done: ``svl_cd.cmul``, ``svl_cd.bfp``, ``svl_cd``
+     - runs done: ``svl_cd.fft``, ``svl_cd.cmul``, ``svl_cd.bfp``, ``svl_cd``
      - ``make synth P=96``
    * - ``svl_interp`` (``d5c4327``)
      - 1,249,225 (194,304)
@@ -250,11 +250,11 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - ``u_est.prod_ri_q[4]`` to ``u_est.acc_im_q[39]``
      - ``make synth-part P=96 RUN=svl_tloop``
    * - ``svl_eq``
-     - not complete
-     -
-     -
-     -
-     - runs done: ``svl_eq.grad``, ``svl_eq.stat``, ``svl_eq``
+     - 7,348,679 (664,860)
+     - 103
+     - 1,161,377
+     - -438 ps
+     - ``re_b_q[31]`` to ``k1_q[1591]`` (in ``svl_eq.fir``)
      - ``make synth P=96``
    * - ``svl_foe``
      - 1,047,759 (100,070)
@@ -317,6 +317,14 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - estimate slack
      - worst path
      - target
+   * - ``svl_cd.fft``
+     - 2
+     - 885,661 (200,119)
+     - 140,474
+     - +168 ps
+     - +308 ps
+     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]``
+     - ``make synth-part P=96 RUN=svl_cd.fft``
    * - ``svl_cd.cmul``
      - 2
      - 585,561 (58,890)
@@ -341,6 +349,14 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - +18 ps
      - ``coef_we_i`` to ``u_coef.g_bin[22].g_copy[2].copy_q[0]``
      - ``make synth-part P=96 RUN=svl_cd``
+   * - ``svl_eq.fir``
+     - 2
+     - 3,002,331 (254,970)
+     - 466,148
+     - -438 ps
+     - +23 ps
+     - ``re_b_q[31]`` to ``k1_q[1591]``
+     - ``make synth-part P=96 RUN=svl_eq.fir``
    * - ``svl_eq.grad``
      - 2
      - 572,411 (49,964)
@@ -366,15 +382,16 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1202]``
      - ``make synth-part P=96 RUN=svl_eq``
 
-The large build has no total yet. ``svl_cd.fft`` and ``svl_cd.ifft``,
-``svl_eq.fir`` and the sub-module rows of ``svl_cpr`` were not run to the
-end, because the machine was shared and one run was stopped when memory ran
-out. Without them, the units that are complete here (``svl_ebuf``,
-``svl_tloop``, ``svl_foe``, ``svl_regs``, ``svl_mon`` and the glue) add up to
-1,626,556 cells (178,605 registers) and 228,486 square micrometres, and the
-five units from earlier runs add 6,485,296 cells (1,102,365 registers) and
-105 macros. The ``svl_cd`` rows that ran add 1,788,807 cells, the ``svl_eq``
-rows 1,344,017 cells and 103 macros.
+The large build has no total yet. ``svl_cd.ifft`` and the sub-module rows of
+``svl_cpr`` were not run to the end, because the machine was shared and one
+run was stopped when memory ran out. Without them, the units that are
+complete here (``svl_ebuf``, ``svl_tloop``, ``svl_eq``, ``svl_foe``,
+``svl_regs``, ``svl_mon`` and the glue) add up to 8,975,235 cells (843,465
+registers), 103 macros and 1,389,863 square micrometres, and the five units
+from earlier runs add 6,485,296 cells (1,102,365 registers) and 105 macros.
+The ``svl_cd`` rows that ran add 3,560,129 cells. The run of ``svl_eq_fir``
+took 10.9 GB, more than a run on this machine should, so at P = 96 it should
+be built by its own sub-modules next time.
 
 At P = 96 the clock is missed by these rows.
 
@@ -387,6 +404,7 @@ At P = 96 the clock is missed by these rows.
   before it counts as a miss.
 - ``svl_eq.grad``: -291 ps from a slice register of the gradient into its
   product (``slice_a_q`` to ``prod_a_re_q``), behind 21, 12 and 41 loads.
+- ``svl_eq.fir``: -438 ps on the filter (``re_b_q[31]`` to ``k1_q[1591]``).
 - ``svl_eq``: -61 ps on the tap update of the adaptation (``u_adapt.pend_q``
   to ``u_adapt.tap_q``), where ``pend_q`` selects the base of every tap
   through one buffer with 127 loads. The same path had 81 ps to spare at
