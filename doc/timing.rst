@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The design is synthesized unit by unit, or whole as ``svl_top``, at the slow
+The design is synthesized unit by unit and added up, at the slow
 ASAP7 corner (SS libraries, RVT cells) against the one 320 MHz clock on
 ``clk_i``. Layout has not been run, so every figure here comes from synthesis
 and its own timing.
@@ -13,19 +13,23 @@ and its own timing.
      - what it synthesizes
    * - ``make synth-unit UNIT=<module> P=<n>``
      - one module alone, with ``P`` as its parameter
-   * - ``make synth P=<n>``
-     - ``svl_top`` with all units
    * - ``make synth-glue P=<n>``
-     - ``svl_top`` with every unit a black box, that is the registers, the
-       monitor and the glue between the units
+     - ``svl_top`` with every unit a black box, that is the glue between the
+       units
+   * - ``make synth P=<n>``
+     - the whole design bottom-up, row by row of ``syn/hierarchy.tsv``, then
+       the table of units and total
+   * - ``make synth-part P=<n> RUN=<row>``
+     - one row of ``syn/hierarchy.tsv``
 
 Each run writes its netlist and reports to ``$(BUILD)/synth/<module>_P<n>/``
-and prints a summary of cells, worst setup slack and the worst path.
+(``$(BUILD)/synth/P<n>/<row>/`` for the rows of the plan) and prints a
+summary of cells, worst setup slack and the worst path.
 
 Constraints
 -----------
 
-The constraints are in ``syn/svl.sdc`` and serve both targets.
+The constraints of a unit and of the top are in ``syn/svl.sdc``.
 
 - One clock of 3125 ps on ``clk_i``. The ASAP7 libraries count time in
   picoseconds.
@@ -40,6 +44,16 @@ The constraints are in ``syn/svl.sdc`` and serve both targets.
 A unit that is synthesized alone sees the full 625 ps at its inputs, although
 most of its inputs leave a register of the neighbouring unit. Paths from input
 ports are therefore pessimistic in unit runs.
+
+A sub-module that the bottom-up build runs alone takes ``syn/svl_part.sdc``
+instead. Its ports meet registers or macro outputs inside its unit, so every
+port has a delay of 250 ps, which covers the macros' read time of 218 ps. The
+run of the unit itself treats its boxed sub-modules as the synthesis tool
+does for a box without a timing model, with outputs valid at 0.4 and inputs
+due at 0.6 of the period. A path that crosses a box is therefore timed in two
+parts against these estimates, and a path from a port of a sub-module that
+fans out widely is pessimistic, because the port cannot be copied the way a
+register can.
 
 Memories
 --------
@@ -245,6 +259,266 @@ and in the whole unit at P = 32 no path of ``svl_cpr_aid`` is among the 20
 worst ends. The whole unit at P = 96 with the aid (``make synth-unit UNIT=svl_cpr P=96``)
 was stopped by the system for lack of memory on the shared machine, so the
 unit has no P = 96 figure with the aid.
+
+Whole design at P = 96
+----------------------
+
+The large build does not fit one synthesis run on a 24 GB machine, so
+``make synth P=96`` builds it bottom-up from ``syn/hierarchy.tsv``. Most
+units run whole. ``svl_cd``, ``svl_eq`` and ``svl_cpr`` run by their largest
+sub-modules: each unique sub-module is synthesized once with the parameters
+of its instance and counted once per instance, and the unit itself runs with
+those sub-modules as black boxes. The glue is ``svl_top`` with every unit a
+black box, which leaves the reset synchronizer and the wiring between the
+units. Every run uses four threads, one at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - form
+   * - ``svl_cd``
+     - ``svl_cd_fft`` (forward and inverse, two of each), ``svl_cd_cmul`` and
+       ``svl_cd_bfp`` (two each), and the unit with those boxed
+   * - ``svl_eq``
+     - ``svl_eq_fir`` and ``svl_eq_grad`` (two each), ``svl_eq_stat``, and the
+       unit with those boxed
+   * - ``svl_cpr``
+     - ``svl_cpr_vv``, ``svl_cpr_dpll`` and ``svl_cpr_rotate`` (two each), and
+       the unit with those boxed
+   * - every other unit and the glue
+     - whole
+
+The rows below were run on ``23ceadb`` or on sources with the same RTL for
+the unit, except where a row names an earlier run. Area is the cell area in square micrometres.
+
+.. list-table:: Units at P = 96
+   :header-rows: 1
+
+   * - unit
+     - cells (registers)
+     - macros
+     - area
+     - report slack
+     - worst path
+     - target
+   * - ``svl_fe`` (``63a84a2``)
+     - 1,460,148 (146,809)
+     - 0
+     - not reported
+     - +266 ps
+     - ``cfg_i[217]`` to ``g_frac[3].u_frac.early_q[3262]``
+     - ``make synth-unit UNIT=svl_fe P=96``
+   * - ``svl_cd``
+     - not complete
+     -
+     -
+     -
+     - runs done: ``svl_cd.fft``, ``svl_cd.cmul``, ``svl_cd.bfp``, ``svl_cd``
+     - ``make synth P=96``
+   * - ``svl_interp`` (``d5c4327``)
+     - 1,249,225 (194,304)
+     - 0
+     - not reported
+     - +45 ps
+     - ``g_out[149].u_yi.mu2_q[2]`` to ``g_out[149].u_xi.v1_q[14]``
+     - ``make synth-unit UNIT=svl_interp P=96``
+   * - ``svl_ebuf``
+     - 154,026 (23,143)
+     - 0
+     - 19,703
+     - +485 ps
+     - ``side_i[1]`` to ``wr_q[47]``
+     - ``make synth-part P=96 RUN=svl_ebuf``
+   * - ``svl_tloop``
+     - 417,752 (53,401)
+     - 0
+     - 61,416
+     - +60 ps
+     - ``u_est.prod_ri_q[4]`` to ``u_est.acc_im_q[39]``
+     - ``make synth-part P=96 RUN=svl_tloop``
+   * - ``svl_eq``
+     - 7,348,679 (664,860)
+     - 103
+     - 1,161,377
+     - -438 ps
+     - ``re_b_q[31]`` to ``k1_q[1591]`` (in ``svl_eq.fir``)
+     - ``make synth P=96``
+   * - ``svl_foe``
+     - 1,047,759 (100,070)
+     - 0
+     - 146,172
+     - +45 ps
+     - ``u_phase_pipe.g_regs.stage_q[21]`` to ``u_rot.trig_q[991]``
+     - ``make synth-part P=96 RUN=svl_foe``
+   * - ``svl_cpr`` (``3cf90e2``, before the frequency aid)
+     - 2,990,613 (643,921)
+     - 0
+     - not reported
+     - -95 ps
+     - ``g_pol[0].u_dpll.u_loop.g_ramp[10].ramp_freq_q[4]`` to ``g_pol[0].u_dpll.low_q[1203]``
+     - ``make synth-unit UNIT=svl_cpr P=96``
+   * - ``svl_pilot`` (``8b67b09``)
+     - 239,623 (63,736)
+     - 0
+     - not reported
+     - +70 ps
+     - ``g_pol[1].u_search.found_off_o[0]`` to ``g_pol[1].u_lock.window_count_q[5]``
+     - ``make synth-unit UNIT=svl_pilot P=96``
+   * - ``svl_demap`` (``784763d``)
+     - 545,687 (53,595)
+     - 105
+     - not reported
+     - +33 ps
+     - ``g_noise[1].u_noise.noise_q[1]`` to ``g_noise[1].u_noise.noise_q[30]``
+     - ``make synth-unit UNIT=svl_demap P=96``
+   * - ``svl_regs``
+     - 3,761 (964)
+     - 0
+     - 625
+     - +765 ps
+     - ``paddr_i[11]`` to ``prdata_o[1]``
+     - ``make synth-part P=96 RUN=svl_regs``
+   * - ``svl_mon``
+     - 3,238 (1,024)
+     - 0
+     - 570
+     - +1560 ps
+     - ``u_snr.diff_q[9]`` to ``u_snr.snr_o[0]``
+     - ``make synth-part P=96 RUN=svl_mon``
+   * - ``svl_top`` glue
+     - 20 (3)
+     - 0
+     - 1
+     - +2984 ps
+     - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
+     - ``make synth-part P=96 RUN=glue``
+
+.. list-table:: Sub-module and unit runs of the units built by parts, P = 96
+   :header-rows: 1
+
+   * - row
+     - instances
+     - cells (registers)
+     - area
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``svl_cd.fft``
+     - 2
+     - 885,661 (200,119)
+     - 140,474
+     - +168 ps
+     - +308 ps
+     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]``
+     - ``make synth-part P=96 RUN=svl_cd.fft``
+   * - ``svl_cd.cmul``
+     - 2
+     - 585,561 (58,890)
+     - 84,566
+     - -397 ps
+     - +180 ps
+     - ``data_i[5545]`` to ``hi_q[16654]``
+     - ``make synth-part P=96 RUN=svl_cd.cmul``
+   * - ``svl_cd.bfp``
+     - 2
+     - 109,556 (17,932)
+     - 13,874
+     - +1356 ps
+     - +868 ps
+     - ``shift_q[1]`` to ``data_o[325]``
+     - ``make synth-part P=96 RUN=svl_cd.bfp``
+   * - ``svl_cd``
+     - 1
+     - 398,573 (69,748)
+     - 55,015
+     - +1269 ps
+     - +18 ps
+     - ``coef_we_i`` to ``u_coef.g_bin[22].g_copy[2].copy_q[0]``
+     - ``make synth-part P=96 RUN=svl_cd``
+   * - ``svl_eq.fir``
+     - 2
+     - 3,002,331 (254,970)
+     - 466,148
+     - -438 ps
+     - +23 ps
+     - ``re_b_q[31]`` to ``k1_q[1591]``
+     - ``make synth-part P=96 RUN=svl_eq.fir``
+   * - ``svl_eq.grad``
+     - 2
+     - 572,411 (49,964)
+     - 86,924
+     - -291 ps
+     - +57 ps
+     - ``slice_a_q[2961]`` to ``prod_a_re_q[2791]``
+     - ``make synth-part P=96 RUN=svl_eq.grad``
+   * - ``svl_eq.stat``
+     - 1
+     - 29,501 (5,717)
+     - 4,420
+     - +999 ps
+     - +1303 ps
+     - ``x_i[158]`` to ``sq_re_q[159]``
+     - ``make synth-part P=96 RUN=svl_eq.stat``
+   * - ``svl_eq``
+     - 1
+     - 169,694 (49,275)
+     - 50,812
+     - -61 ps
+     - +15 ps
+     - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1202]``
+     - ``make synth-part P=96 RUN=svl_eq``
+
+The large build has no total yet. ``svl_cd.ifft`` and the sub-module rows of
+``svl_cpr`` were not run to the end, because the machine was shared and one
+run was stopped when memory ran out. Without them, the units that are
+complete here (``svl_ebuf``, ``svl_tloop``, ``svl_eq``, ``svl_foe``,
+``svl_regs``, ``svl_mon`` and the glue) add up to 8,975,235 cells (843,465
+registers), 103 macros and 1,389,863 square micrometres, and the five units
+from earlier runs add 6,485,296 cells (1,102,365 registers) and 105 macros.
+The ``svl_cd`` rows that ran add 3,560,129 cells. The run of ``svl_eq_fir``
+took 10.9 GB, more than a run on this machine should, so at P = 96 it should
+be built by its own sub-modules next time.
+
+At P = 96 the clock is missed by these rows.
+
+- ``svl_cd.cmul``: -397 ps from the data port into the high-byte products.
+  The port drives 25 loads and the synthesis tool builds a buffer tree behind
+  it, where inside ``svl_cd`` the same bits leave the output registers of the
+  FFT, which it can copy. The per-bin logic is the same as at P = 32, where
+  the whole unit met the clock with no coefficient product among its 20
+  worst ends. This row needs a run of ``svl_cd`` with the products in place
+  before it counts as a miss.
+- ``svl_eq.grad``: -291 ps from a slice register of the gradient into its
+  product (``slice_a_q`` to ``prod_a_re_q``), behind 21, 12 and 41 loads.
+- ``svl_eq.fir``: -438 ps on the filter (``re_b_q[31]`` to ``k1_q[1591]``).
+- ``svl_eq``: -61 ps on the tap update of the adaptation (``u_adapt.pend_q``
+  to ``u_adapt.tap_q``), where ``pend_q`` selects the base of every tap
+  through one buffer with 127 loads. The same path had 81 ps to spare at
+  P = 32.
+- ``svl_cpr``: -95 ps on ``3cf90e2`` (see below).
+
+``svl_foe`` missed by 261 ps at first, in the derotation, where the complex
+product, the rounding and the saturation of each lane shared a cycle behind
+symbol registers with 21 loads (``u_rot.y_q[6385]`` to ``u_rot.y_o[1790]``,
+``make synth-unit UNIT=svl_foe P=96`` on ``ad3df92``). Two changes close it
+without a change of ``LAT_FOE`` or of any result.
+
+- The four products of the derotation have a register stage of their own,
+  and the table lookup moves into the cycle of the phase sum, so the
+  derotation keeps its four cycles. This alone gave -66 ps on ``89d8030``
+  (``make synth-part P=96 RUN=svl_foe``),
+  from the squares ``s1_q`` into the real part of the fourth power
+  ``q1_re_q`` in the estimator, behind a register with 25 loads and an
+  inverter with 31.
+- The squares are held in two copies, one for each part of the fourth power,
+  kept apart in synthesis by an attribute. The unit then meets the clock with
+  45 ps to spare, on the table lookup of the derotation.
+
+``svl_tloop`` meets the clock with 60 ps to spare, on the spectral-line
+estimator as at P = 32. ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
+meet it with wide margins.
 
 Carrier recovery at P = 96
 --------------------------
@@ -546,17 +820,19 @@ Not run
 
 The following were not run, so no figure here stands for them.
 
-- ``make synth`` for the whole design, at either build. The units alone take
-  7.5 million cells at P = 32, ``svl_eq`` and ``svl_cd`` each took 13 to 17
-  minutes and about 7 to 9.5 GB, and the machine's 24 GB are shared, so the
-  whole design fits neither the memory nor the time at hand. The units and
-  the glue above stand for it.
-- Units at P = 96, except ``svl_pilot``, ``svl_demap``, ``svl_fe`` and
-  ``svl_interp``. ``svl_cpr`` with the frequency aid was run only as
-  ``svl_cpr_loop``, and its P = 96 rows above belong to ``3cf90e2`` and
-  ``c514b1f``.
+- The whole design as one run, at either build. ``svl_eq`` and ``svl_cd``
+  alone took 13 to 17 minutes and about 7 to 9.5 GB at P = 32, so the
+  machine's shared 24 GB hold neither build whole. ``make synth`` builds
+  them bottom-up instead, and at P = 96 it has not been run to the end (see
+  above). The small build has not been run bottom-up, so its table above
+  still comes from the unit runs.
+- ``svl_cpr_loop`` alone on ``3cf90e2``.
+- ``svl_cpr`` with the frequency aid as a whole unit at P = 96. Only
+  ``svl_cpr_loop`` and ``svl_cpr_aid`` ran alone, and the unit's P = 96 row
+  belongs to ``3cf90e2``, before the aid.
+- ``svl_foe`` at P = 32 after the two changes above. Its row in the small
+  build's table is from before them.
 - Hold timing, the fast corner, layout and the equivalence check of the
   netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
 
-The units keep changing, so each figure belongs to its own run. The P = 96
-figures in this document come from earlier runs by the owners of those units.
+The units keep changing, so each figure belongs to its own run.
