@@ -1,5 +1,5 @@
 # WORDS
-set settings [dict create param {} blackbox {} dont_use {} threads 4]
+set settings [dict create param {} blackbox {} dont_use {} threads 4 stages {} same_polarity 0]
 foreach {name value} $argv {
   dict set settings $name $value
 }
@@ -14,6 +14,12 @@ set out [dict get $settings out]
 # LIBRARIES
 read_liberty {*}[dict get $settings libs]
 set_dont_use [dict get $settings dont_use]
+
+# Netlists for layout keep every register in its written polarity and leave
+# their inner stages beside them, for the equivalence check.
+if {[dict get $settings same_polarity]} {
+  set_design_rules -same_polarity
+}
 
 # DESIGN
 set rtl_options [list -top [dict get $settings top] -ignore_assertions]
@@ -64,7 +70,11 @@ set_thread_count [dict get $settings threads]
 read_sdc [dict get $settings sdc]
 
 # SYNTHESIS
-synthesize
+set synth_options {}
+if {[dict get $settings stages] ne ""} {
+  lappend synth_options -stages [dict get $settings stages]
+}
+synthesize {*}$synth_options
 
 # REPORTS
 report_results > $out/results.txt

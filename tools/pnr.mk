@@ -1,0 +1,111 @@
+# Layout with laypnr under the OpenROAD flow scripts, equivalence with eqcheck,
+# gate-level runs with Poppy.
+
+LAYPNR ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+PNR_CONFIG = $(abspath syn/pnr/config.mk)
+PNR_CORES ?= 4
+
+# UNIT and P pick the block, as for synth-unit.
+PNR_UNITS ?= svl_cpr_loop svl_ebuf svl_regs svl_mon svl_pilot svl_tloop svl_demap
+PNR_DIR = $(BUILD)/pnr/$(UNIT)_P$(P)
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(UNIT)/base
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-check pnr-equiv pnr-ref
+
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit P=$(P) || status=1; \
+	done; exit $${status:-0}
+
+pnr-unit: pnr-synth pnr-layout pnr-check pnr-equiv
+
+# SYNTHESIS FOR LAYOUT
+# Same script and libraries as synth-unit, plus the registers kept in their
+# written polarity and the inner stages that guide the equivalence check.
+pnr-synth:
+	@mkdir -p $(PNR_DIR)/synth
+	$(GATESYN) tools/synth.tcl top $(UNIT) param P=$(P) filelist $(FILELIST) sdc $(SYNTH_SDC) \
+	  out $(PNR_DIR)/synth threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
+	  blackbox "$(SYNTH_BLACKBOX)" stages $(PNR_DIR)/synth/stages same_polarity 1 \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -40 $(PNR_DIR)/synth/synth.log; exit 1)
+	@cat $(PNR_DIR)/synth/summary.txt
+
+# LAYOUT
+# The flow otherwise reruns synthesis on every call; the netlist is given, so
+# only the floorplan onwards runs.
+pnr-layout:
+	@mkdir -p $(PNR_DIR)/flow
+	rm -rf $(PNR_DIR)/flow/logs $(PNR_DIR)/flow/results $(PNR_DIR)/flow/reports $(PNR_DIR)/flow/objects
+	$(MAKE) -C $(PNR_DIR)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  PNR_TOP=$(UNIT) PNR_NETLIST=$(abspath $(PNR_DIR)/synth/netlist.v) \
+	  PNR_SOURCE_DIR=$(abspath syn/pnr) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_DIR)/flow.log 2>&1 || (tail -40 $(PNR_DIR)/flow.log; exit 1)
+
+pnr-check:
+	$(PYTHON) syn/pnr/check_reports.py --name $(UNIT)_P$(P) $(PNR_REPORTS)
+
+# EQUIVALENCE
+# eqcheck runs in the block's own folder with every input one folder below it,
+# and reads the routed netlist without the cells that only fill or tap rows.
+PNR_LIBS = $(SYNTH_LIBS)
+
+pnr-ref:
+	@mkdir -p $(PNR_DIR)/ref
+	$(GATESYN) ref --top $(UNIT) -G P=$(P) $(addprefix --lib ,$(PNR_LIBS)) \
+	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --ignore-assertions \
+	  --findings $(PNR_DIR)/ref/findings.txt -o $(PNR_DIR)/ref/ref.v -f $(FILELIST) \
+	  > $(PNR_DIR)/ref/ref.log 2>&1 || (tail -40 $(PNR_DIR)/ref/ref.log; exit 1)
+
+# The netlist is compared register by register from reset, with the
+# synthesis stages as hints and the macros compared at their pins.
+define pnr_equiv_job
+input_paths:
+  - ['ref/ref.v', 'ref/ref.v.boxes']
+  - ['routed/netlist.v', 'ref/ref.v.boxes']
+verilog_design1_top: '$(UNIT)'
+verilog_design2_top: '$(UNIT)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(PNR_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['synth/stages']
+budget_wall_s: $(PNR_EQUIV_WALL)
+report_json: 'equiv.json'
+endef
+export pnr_equiv_job
+space := $(subst ,, )
+comma := ,
+PNR_EQUIV_WALL ?= 1800
+
+pnr-equiv: pnr-ref
+	@mkdir -p $(PNR_DIR)/routed
+	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/routed/netlist.v
+	printf '%s\n' "$$pnr_equiv_job" > $(PNR_DIR)/equiv.yaml
+	cd $(PNR_DIR) && $(EQCHECK) --config equiv.yaml > equiv.log 2>&1; \
+	  status=$$?; tail -5 equiv.log; echo "equivalence $(UNIT) P=$(P): exit $$status"; exit $$status
+
+# GATE-LEVEL RUNS
+# The routed netlist runs on the PDK's cell models with their timing off, and
+# the project's own models stand in for the register file macros.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_MACROS = rtl/common/macros/svl_regfile_model.sv $(SYNTH_MACROS:%=rtl/common/macros/%.sv)
+GATE_NETLIST ?= routed
+
+.PHONY: pnr-gate-list pnr-gate-reset
+pnr-gate-list:
+	@mkdir -p $(BUILD)/gate
+	printf '%s\n' -nospecify $(addprefix -v ,$(GATE_CELLS)) +incdir+rtl/common rtl/svl_pkg.sv \
+	  $(GATE_MACROS) $(PNR_DIR)/$(GATE_NETLIST)/netlist.v > $(BUILD)/gate/$(UNIT)_P$(P).f
+
+# Every state element starts unknown; the testbench fails on any unknown
+# control output after reset.
+pnr-gate-reset: pnr-gate-list
+	$(POPPY) sim -f $(BUILD)/gate/$(UNIT)_P$(P).f dv/tb/$(UNIT)_reset_tb.sv --top $(UNIT)_reset_tb \
+	  --timescale 1ns/1ps --seed $(SEED) > $(BUILD)/gate/$(UNIT)_P$(P)_reset.log 2>&1 || \
+	  (tail -20 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log; exit 1)
+	@tail -1 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log
