@@ -17,6 +17,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f rtl/*/*.f dv/t
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/pnr.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
