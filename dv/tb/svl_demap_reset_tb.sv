@@ -7,6 +7,8 @@ module svl_demap_reset_tb;
   localparam int TUSER_W = 2 * P + 4;
   localparam int CYCLES = 64;
 
+  int unknown_cycles = 0;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -46,10 +48,12 @@ module svl_demap_reset_tb;
     repeat (CYCLES) begin
       @(negedge clk);
       if ($isunknown({tvalid, out_epoch, drop, stat})) begin
+        unknown_cycles++;
         $error("unknown control output at %0t", $time);
       end
     end
-    $display("svl_demap: control outputs known for %0d cycles after reset", CYCLES);
+    if (unknown_cycles == 0)
+      $display("svl_demap: control outputs known for %0d cycles after reset", CYCLES);
     $finish;
   end
 

@@ -4,6 +4,8 @@ module svl_mon_reset_tb;
 
   localparam int CYCLES = 64;
 
+  int unknown_cycles = 0;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -37,10 +39,12 @@ module svl_mon_reset_tb;
     repeat (CYCLES) begin
       @(negedge clk);
       if ($isunknown({snap, irq_src})) begin
+        unknown_cycles++;
         $error("unknown status output at %0t", $time);
       end
     end
-    $display("svl_mon: status outputs known for %0d cycles after reset", CYCLES);
+    if (unknown_cycles == 0)
+      $display("svl_mon: status outputs known for %0d cycles after reset", CYCLES);
     $finish;
   end
 

@@ -4,6 +4,8 @@ module svl_regs_reset_tb;
 
   localparam int CYCLES = 64;
 
+  int unknown_cycles = 0;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -62,11 +64,15 @@ module svl_regs_reset_tb;
     rst_n = 1'b1;
     repeat (CYCLES) begin
       @(negedge clk);
-      if ($isunknown({pready, pslverr, irq, cfg, epoch, restart, coef_we, coef_bank, tap_snap, snapshot})) begin
+      if ($isunknown(
+              {pready, pslverr, irq, cfg, epoch, restart, coef_we, coef_bank, tap_snap, snapshot}
+          )) begin
+        unknown_cycles++;
         $error("unknown control output at %0t", $time);
       end
     end
-    $display("svl_regs: control outputs known for %0d cycles after reset", CYCLES);
+    if (unknown_cycles == 0)
+      $display("svl_regs: control outputs known for %0d cycles after reset", CYCLES);
     $finish;
   end
 

@@ -24,6 +24,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.15
 
+# PINS
+# Pins go one track apart instead of two, because the wide ports of most
+# units would otherwise set the die size.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 5
