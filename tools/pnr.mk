@@ -109,3 +109,6 @@ pnr-gate-reset: pnr-gate-list
 	  --timescale 1ns/1ps --seed $(SEED) > $(BUILD)/gate/$(UNIT)_P$(P)_reset.log 2>&1 || \
 	  (tail -20 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log; exit 1)
 	@tail -1 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log
+
+$(BUILD)/gate/%_P32.f:
+	$(MAKE) --no-print-directory pnr-gate-list UNIT=$* P=32
