@@ -110,5 +110,9 @@ pnr-gate-reset: pnr-gate-list
 	  (tail -20 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log; exit 1)
 	@tail -1 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log
 
-$(BUILD)/gate/%_P32.f:
-	$(MAKE) --no-print-directory pnr-gate-list UNIT=$* P=32
+# Written on every run, so that GATE_NETLIST picks the netlist.
+$(BUILD)/gate/%_P32.f: pnr-force
+	$(MAKE) --no-print-directory pnr-gate-list UNIT=$* P=32 GATE_NETLIST=$(GATE_NETLIST)
+
+.PHONY: pnr-force
+pnr-force:

@@ -1,0 +1,253 @@
+Layout and netlist checks
+=========================
+
+The small build (P = 32) is laid out unit by unit on ASAP7 with the stock
+OpenROAD flow scripts. Each unit starts from its own synthesized netlist and
+shares one configuration (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/svl_pnr.sdc``) with every other unit. The routed netlist of each
+unit is then proved equal to its RTL, and the netlists of the units that drive
+the top's control outputs are simulated from an unknown start through reset.
+The tools behind each step are listed in ``tools/README.rst``.
+
+Flow
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - make target
+     - output under ``$(BUILD)/pnr/<module>_P<n>/``
+   * - synthesis for layout
+     - ``make pnr-synth UNIT=<module> P=<n>``
+     - ``synth/netlist.v`` and the synthesis stages
+   * - floorplan to final report
+     - ``make pnr-layout UNIT=<module> P=<n>``
+     - ``flow/`` (results, reports, logs)
+   * - report check
+     - ``make pnr-check UNIT=<module> P=<n>``
+     - pass or fail line
+   * - equivalence with the RTL
+     - ``make pnr-equiv UNIT=<module> P=<n>``
+     - ``equiv.log``, ``equiv.json``
+   * - all four for one unit
+     - ``make pnr-unit UNIT=<module> P=<n>``
+     -
+   * - all four for every unit in ``PNR_UNITS``
+     - ``make pnr``
+     -
+
+Synthesis for layout uses the same script, libraries and constraints as
+``make synth-unit``, with two differences. Every register keeps the polarity
+of the RTL, and the inner stages of synthesis are kept as hints for the
+equivalence check. The figures of ``doc/timing.rst`` therefore do not apply
+to these netlists one for one.
+
+``make pnr`` runs outside the CI and takes one layout at a time on four cores.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - corners
+     - WC (SS libraries) and BC (FF libraries), RVT, NLDM
+   * - register file macros
+     - ``fakeregfile_32x46``, ``_64x64`` and ``_128x64`` through
+       ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, halo 2 um by 2 um
+   * - core utilization
+     - 45%, aspect ratio 1, 2 um margin
+   * - pin spacing
+     - one track
+   * - repair targets
+     - every failing end point, hold margin 5 ps
+
+The macros have one Liberty view, which both corners read. Pins are placed
+one track apart because the ports of most units are several thousand bits
+wide (5,234 for ``svl_ebuf``) and the default of two tracks made the die
+size depend on the pins rather than on the cells.
+
+Constraints
+-----------
+
+- One clock of 3125 ps on ``clk_i``.
+- Every input but the clock has an input delay of 625 ps maximum and 100 ps
+  minimum. Every output has an output delay of 625 ps maximum and 50 ps
+  minimum.
+- ``rst_ni`` is timed like the other inputs, so recovery and removal are
+  checked on every asynchronous reset pin. In the top every unit takes its
+  reset from the reset synchronizer, and by the end of the layout the reset
+  tree is built. This differs from ``syn/svl.sdc``, where the reset is a
+  false path before placement.
+
+There is no other timing exception.
+
+Pass criteria
+-------------
+
+A unit passes when all of the following hold in its final reports:
+
+- every signal net is routed,
+- the detailed router reports no DRC violation,
+- the setup and hold slacks are not negative at WC and at BC.
+
+A step of the flow writes ``6_signoff.rpt`` with the worst and total slack
+per corner and check, and the counts of signal nets and unrouted nets.
+``syn/pnr/check_reports.py`` reads it with the router's DRC report and fails
+on any miss and on any missing report or section.
+
+Results
+-------
+
+All units were laid out at P = 32 from the source of this branch, each with
+``make pnr-unit UNIT=<module> P=32``. Cells are the logic cells after layout,
+without taps and fillers. Slack figures are worst and total negative slack in
+picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells (synthesis)
+     - cells (routed)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - equivalence
+   * - ``svl_cpr_loop``
+     - 14,086
+     - 17,361
+     - 4,961 um²
+     - +375.9 / 0
+     - +1788.3 / 0
+     - +32.1 / 0
+     - +36.2 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_ebuf``
+     - 39,464
+     - 48,077
+     - 12,958 um²
+     - +1301.6 / 0
+     - +1955.2 / 0
+     - +53.7 / 0
+     - +26.1 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_regs``
+     - 3,763
+     - 5,345
+     - 1,702 um²
+     - +1219.8 / 0
+     - +1563.0 / 0
+     - +58.1 / 0
+     - +44.0 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_mon``
+     - 3,238
+     - 4,694
+     - 1,567 um²
+     - +1782.4 / 0
+     - +1831.4 / 0
+     - +30.5 / 0
+     - +25.1 / 0
+     - 0
+     - 0
+     - equivalent
+
+Units with a single-cycle loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three loops close in one clock, and each is laid out at the small build.
+
+- The proportional loop of the carrier recovery is its own module,
+  ``svl_cpr_loop``.
+- The interpolator NCO (add, compare and select) is part of ``svl_interp``,
+  which also holds the 2P Farrow sections. ``svl_interp`` is the smallest
+  module that holds it.
+- The EB write rotator is part of ``svl_ebuf``, which is the smallest module
+  that holds it.
+
+The synthesis report gave ``svl_cpr_loop`` -70.6 ps on the integral sum
+(``psi_q`` to ``dsum_q``), with an ideal clock and wires estimated by fan-out.
+After placement, sizing and repair the same path meets WC with 375.9 ps to
+spare, so the report slack of synthesis is pessimistic for this module.
+
+Equivalence
+-----------
+
+The reference is the RTL of the unit, read flat and unoptimized, with the
+register file macros as black boxes compared at their pins. The routed
+netlist is the final Verilog of the flow without tap and filler cells. The
+check runs in the one-way mode, in which every power-up state of the netlist
+must behave as some power-up state of the RTL, from the clock ``clk_i``.
+Registers are matched freely, not one to one, and the synthesis stages serve
+as hints.
+
+To see that the check can fail, one AND2 cell of the routed ``svl_cpr_loop``
+netlist was replaced by an OR2 in a copy. The check reported the copy as not
+equivalent (exit 1). This was run by hand and is not a make target.
+
+Gate-level simulation
+---------------------
+
+Reset from an unknown start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole top is too large to simulate as a netlist (see below), so the
+check covers the units that drive the control outputs of ``svl_top``. Each
+testbench starts every state element of the netlist unknown, holds every
+input at a known value, releases the reset after four clocks and fails on any
+unknown control output in the 64 cycles that follow. The netlists run on the
+PDK's cell models with timing off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - netlist
+     - outputs checked
+     - result
+     - make target
+   * - ``svl_regs``
+     - routed
+     - ``pready_o``, ``pslverr_o``, ``irq_o``, configuration, epoch,
+       restart, coefficient write, tap and monitor snapshot strobes
+     - known
+     - ``make pnr-gate-reset UNIT=svl_regs``
+   * - ``svl_mon``
+     - routed
+     - snapshot (the status that the top reads back) and interrupt sources
+     - known
+     - ``make pnr-gate-reset UNIT=svl_mon``
+
+``prdata_o`` is not among the outputs checked, because the read data are
+only defined while a transfer is selected.
+
+To see that the check can fail, the reset pin of one configuration register
+of the routed ``svl_regs`` netlist was tied high in a copy. The configuration
+output was then unknown after reset and the run failed. This was run by hand.
+
+Not run
+-------
+
+- A top-level test on the synthesized netlist of the whole design. That
+  netlist was not built, because synthesis of the whole design at P = 32 does
+  not fit the machine (see ``doc/timing.rst``: the units add up to about 7.5
+  million cells, and ``svl_eq`` and ``svl_cd`` alone took 7 to 9.5 GB each).
+  The top netlist with every unit a black box (``make synth-glue``) renames
+  the nets between the units, and the top-level tests read several of them
+  (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
+  tests either.
+- Layout and equivalence of the units not listed in the results table.
