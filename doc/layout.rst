@@ -232,12 +232,47 @@ PDK's cell models with timing off.
      - known
      - ``make pnr-gate-reset UNIT=svl_mon``
 
+   * - ``svl_demap``
+     - synthesized
+     - ``m_axis_tvalid_o``, ``out_epoch_o``, ``drop_o`` and the status
+       (``stat_o``)
+     - known
+     - ``make pnr-gate-reset UNIT=svl_demap GATE_NETLIST=synth``
+
 ``prdata_o`` is not among the outputs checked, because the read data are
 only defined while a transfer is selected.
 
 To see that the check can fail, the reset pin of one configuration register
 of the routed ``svl_regs`` netlist was tied high in a copy. The configuration
 output was then unknown after reset and the run failed. This was run by hand.
+
+Unit tests on netlists
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit test runs on a netlist with the design file list replaced by the
+netlist, the cell models and the macro models. These runs are long tests,
+outside the CI, and the netlist is chosen with ``GATE_NETLIST`` (``routed``
+by default, or ``synth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - unit
+     - netlist
+     - cells
+     - result
+     - wall time
+     - peak memory
+     - make target
+   * - ``test_demap`` (4 tests)
+     - ``svl_demap``
+     - synthesized
+     - 190,535 and 35 macros
+     - 4 passed
+     - 14.8 min
+     - 3.3 GB
+     - ``make sim-demap_gate GATE_NETLIST=synth``
 
 Not run
 -------
@@ -246,6 +281,9 @@ Not run
   netlist was not built, because synthesis of the whole design at P = 32 does
   not fit the machine (see ``doc/timing.rst``: the units add up to about 7.5
   million cells, and ``svl_eq`` and ``svl_cd`` alone took 7 to 9.5 GB each).
+  Its simulation would not fit either. The demapper netlist took 3.3 GB for
+  190,535 cells, about 17 kB a cell, which gives some 130 GB for 7.5 million
+  cells against the 23 GB of the machine.
   The top netlist with every unit a black box (``make synth-glue``) renames
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
