@@ -52,6 +52,7 @@ module svl_regs_reset_tb;
       .tap_addr_o   (tap_addr),
       .tap_rdata_i  ('0),
       .los_i        (1'b0),
+      .cpr_lock_i   (2'b00),
       .out_epoch_i  (1'b0),
       .snapshot_o   (snapshot),
       .snap_i       ('0),
