@@ -80,8 +80,9 @@ Slow-corner synthesis of each unit alone (figures and targets in
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
   macros at P = 32. At P = 96 only svl_cpr, svl_pilot, svl_demap, svl_fe and
   svl_interp were synthesized, and all but svl_cpr meet.
-- Hold, the fast corner, layout (``make pnr``) and the equivalence check of
-  netlists have not been run.
+- Only some units are laid out (``make pnr``), and the synthesized netlist of
+  the whole design has not been simulated. ``doc/layout.rst`` lists the units
+  that were laid out with their results, and the checks that were not run.
 
 Design limits
 -------------

@@ -288,4 +288,17 @@ Not run
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
   tests either.
-- Layout and equivalence of the units not listed in the results table.
+- Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_tloop``,
+  ``svl_eq``, ``svl_foe``, ``svl_cpr`` as a whole, ``svl_pilot``,
+  ``svl_demap`` and the top glue. The four largest units (``svl_cd``,
+  ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5 million cells) are
+  beyond this machine for layout. ``svl_interp`` with 444,862 cells is the
+  largest unit that was laid out, and it took most of the time at hand. The
+  others would fit but were not reached.
+
+Summary
+-------
+
+``make pnr`` lays out the small build unit by unit. ``svl_cpr_loop``,
+``svl_interp``, ``svl_ebuf``, ``svl_regs`` and ``svl_mon`` are laid out at
+P = 32, and the other units are not laid out.
