@@ -19,6 +19,8 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit P=$(P) || status=1; \
 	done; exit $${status:-0}
 
+# The steps of one unit run in order, also under make -j.
+.NOTPARALLEL: pnr-unit
 pnr-unit: pnr-synth pnr-layout pnr-check pnr-equiv
 
 # SYNTHESIS FOR LAYOUT
@@ -33,8 +35,8 @@ pnr-synth:
 	@cat $(PNR_DIR)/synth/summary.txt
 
 # LAYOUT
-# The flow otherwise reruns synthesis on every call; the netlist is given, so
-# only the floorplan onwards runs.
+# Every call starts from an empty flow folder. With the netlist given, the
+# flow's own synthesis step only copies it.
 pnr-layout:
 	@mkdir -p $(PNR_DIR)/flow
 	rm -rf $(PNR_DIR)/flow/logs $(PNR_DIR)/flow/results $(PNR_DIR)/flow/reports $(PNR_DIR)/flow/objects
