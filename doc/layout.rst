@@ -102,10 +102,13 @@ on any miss and on any missing report or section.
 Results
 -------
 
-All units were laid out at P = 32 from the source of this branch, each with
-``make pnr-unit UNIT=<module> P=32``. Cells are the logic cells after layout,
-without taps and fillers. Slack figures are worst and total negative slack in
-picoseconds.
+Every unit was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``.
+``svl_interp`` and ``svl_ebuf`` were run on ``ad3df92``, as were the first
+rows of ``svl_cpr_loop``, ``svl_regs`` and ``svl_mon``. Rows marked
+``9d87f97`` were run again after the carrier recovery changes of that merge,
+which also touch the register block and the monitor. Cells are the logic
+cells after layout, without taps and fillers. Slack figures are the worst
+slack and the total negative slack in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +135,28 @@ picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_cpr_loop`` (``9d87f97``)
+     - 15,468
+     - 19,164
+     - 5,471 um²
+     - +303.6 / 0
+     - +1762.8 / 0
+     - +35.8 / 0
+     - +37.2 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_interp``
+     - 444,862
+     - 511,753
+     - 152,965 um²
+     - +953.5 / 0
+     - +1965.6 / 0
+     - +37.5 / 0
+     - +11.6 / 0
+     - 0
+     - 0
+     - INTERP_EQUIV
    * - ``svl_ebuf``
      - 39,464
      - 48,077
@@ -180,9 +205,11 @@ Three loops close in one clock, and each is laid out at the small build.
   that holds it.
 
 The synthesis report gave ``svl_cpr_loop`` -70.6 ps on the integral sum
-(``psi_q`` to ``dsum_q``), with an ideal clock and wires estimated by fan-out.
-After placement, sizing and repair the same path meets WC with 375.9 ps to
-spare, so the report slack of synthesis is pessimistic for this module.
+(``psi_q`` to ``dsum_q``) on ``ad3df92`` and -115.3 ps on ``9d87f97``, with
+an ideal clock and wires estimated by fan-out. After placement, sizing and
+repair the worst register path at WC has 375.9 ps to spare on ``ad3df92``
+(``psi_q`` to ``dsum_q``) and 303.6 ps on ``9d87f97`` (``psi_q`` to itself),
+so the report slack of synthesis is pessimistic for this module.
 
 Equivalence
 -----------
@@ -273,6 +300,17 @@ by default, or ``synth``).
      - 14.8 min
      - 3.3 GB
      - ``make sim-demap_gate GATE_NETLIST=synth``
+   * - ``test_pilot`` (3 tests)
+     - ``svl_pilot``
+     - synthesized
+     - 121,146
+     - 3 passed
+     - 51.2 min
+     - 1.9 GB
+     - ``make sim-pilot_gate GATE_NETLIST=synth``
+
+Both ran on the synthesized netlists of ``make pnr-synth``, because these two
+units were not laid out.
 
 Not run
 -------
@@ -292,9 +330,11 @@ Not run
   ``svl_eq``, ``svl_foe``, ``svl_cpr`` as a whole, ``svl_pilot``,
   ``svl_demap`` and the top glue. The four largest units (``svl_cd``,
   ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5 million cells) are
-  beyond this machine for layout. ``svl_interp`` with 444,862 cells is the
-  largest unit that was laid out, and it took most of the time at hand. The
-  others would fit but were not reached.
+  beyond this machine for layout. ``svl_interp`` with 444,862 cells, the
+  largest unit that was laid out, took 70 minutes on four cores with a peak
+  of 6.9 GB in detailed routing. ``svl_cd`` and ``svl_eq`` are five times
+  larger. The other units would fit but were not reached in the time at
+  hand.
 
 Summary
 -------
