@@ -83,6 +83,9 @@ Slow-corner synthesis of each unit alone (figures and targets in
 - Only some units are laid out (``make pnr``), and the synthesized netlist of
   the whole design has not been simulated. ``doc/layout.rst`` lists the units
   that were laid out with their results, and the checks that were not run.
+- The equivalence check of the routed ``svl_interp`` gave no answer (exit 2,
+  ended by the memory limit), so that netlist is not proved equal to its RTL
+  (``make pnr-equiv UNIT=svl_interp P=32``).
 
 Design limits
 -------------

@@ -156,7 +156,7 @@ slack and the total negative slack in picoseconds.
      - +11.6 / 0
      - 0
      - 0
-     - INTERP_EQUIV
+     - no answer
    * - ``svl_ebuf``
      - 39,464
      - 48,077
@@ -221,6 +221,12 @@ check runs in the one-way mode, in which every power-up state of the netlist
 must behave as some power-up state of the RTL, from the clock ``clk_i``.
 Registers are matched freely, not one to one, and the synthesis stages serve
 as hints.
+
+The check of ``svl_interp`` (511,753 cells) gave no answer. It was ended
+after 947 s by the memory limit, with the machine shared by other jobs, and
+reported exit 2, which does not count as a pass. The routed netlist of
+``svl_interp`` is therefore not proved equal to its RTL. A check of its
+sub-modules one at a time was not tried.
 
 To see that the check can fail, one AND2 cell of the routed ``svl_cpr_loop``
 netlist was replaced by an OR2 in a copy. The check reported the copy as not
