@@ -102,7 +102,7 @@ on any miss and on any missing report or section.
 Results
 -------
 
-Every unit was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``.
+Each unit below was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``.
 ``svl_interp`` and ``svl_ebuf`` were run on ``ad3df92``, as were the first
 rows of ``svl_cpr_loop``, ``svl_regs`` and ``svl_mon``. Rows marked
 ``9d87f97`` were run again after the carrier recovery changes of that merge,
@@ -179,6 +179,17 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_regs`` (``9d87f97``)
+     - 4,130
+     - 5,820
+     - 1,870 um²
+     - +1163.1 / 0
+     - +1529.6 / 0
+     - +55.1 / 0
+     - +41.4 / 0
+     - 0
+     - 0
+     - equivalent
    * - ``svl_mon``
      - 3,238
      - 4,694
@@ -187,6 +198,17 @@ slack and the total negative slack in picoseconds.
      - +1831.4 / 0
      - +30.5 / 0
      - +25.1 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_mon`` (``9d87f97``)
+     - 3,340
+     - 4,812
+     - 1,615 um²
+     - +1774.1 / 0
+     - +1827.8 / 0
+     - +31.2 / 0
+     - +24.7 / 0
      - 0
      - 0
      - equivalent
@@ -253,13 +275,13 @@ PDK's cell models with timing off.
      - outputs checked
      - result
      - make target
-   * - ``svl_regs``
+   * - ``svl_regs`` (``9d87f97``)
      - routed
      - ``pready_o``, ``pslverr_o``, ``irq_o``, configuration, epoch,
        restart, coefficient write, tap and monitor snapshot strobes
      - known
      - ``make pnr-gate-reset UNIT=svl_regs``
-   * - ``svl_mon``
+   * - ``svl_mon`` (``9d87f97``)
      - routed
      - snapshot (the status that the top reads back) and interrupt sources
      - known
