@@ -5,7 +5,7 @@ The small build (P = 32) is laid out unit by unit on ASAP7 with the stock
 OpenROAD flow scripts. Each unit starts from its own synthesized netlist and
 shares one configuration (``syn/pnr/config.mk``) and one SDC
 (``syn/pnr/svl_pnr.sdc``) with every other unit. The routed netlist of each
-unit is then proved equal to its RTL, and the netlists of the units that drive
+unit is then checked for equivalence with its RTL, and the netlists of the units that drive
 the top's control outputs are simulated from an unknown start through reset.
 The tools behind each step are listed in ``tools/README.rst``.
 
