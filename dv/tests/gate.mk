@@ -1,5 +1,6 @@
-# Unit tests on the routed netlists of the unit layouts, in the simulator only.
-# The file list names the cell models and the netlist of make pnr-unit.
+# Unit tests on unit netlists, in the simulator only. The file list names the
+# cell models and the routed netlist, or with GATE_NETLIST=synth the
+# synthesized one.
 LONG_TESTS += demap_gate pilot_gate
 demap_gate_TOP := svl_demap
 demap_gate_MODULE := test_demap
