@@ -18,6 +18,7 @@ include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
 include tools/equiv.mk
+include tools/pnr.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
