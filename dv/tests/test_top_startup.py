@@ -116,8 +116,8 @@ async def test_top_cma_timeout(dut):
     """A channel too noisy to pass the dispersion test restarts X; once it clears, a relock brings lock.
 
     At 4 dB the separated X output still has a dispersion near 0.49, twice the threshold. The timing
-    acquisition fails on such a start too and nothing re-acquires by itself, so the test relocks when
-    the channel clears.
+    acquisition fails on such a start too. Its time-out would restart the equalizer and clear the X
+    restart count, so TL_ACQ.TIMEOUT is 0 here and the test relocks when the channel clears.
     """
     log = dut._log
     p = top_p(dut)
@@ -130,6 +130,7 @@ async def test_top_cma_timeout(dut):
     env = TopEnv(dut, p, seed=s.seed)
     await env.start()
     env.load(chan_out)
+    await env.write(regs.TL_ACQ, 0)
     await program(env, s)
 
     # Noisy: X times out and restarts, the sequence never leaves X-only CMA
