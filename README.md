@@ -30,14 +30,17 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
   freeze and tap snapshot.
 - Fourth-power frequency offset estimator with feedforward derotation.
 - Carrier recovery: Viterbi-and-Viterbi (QPSK-partitioned for 16QAM) and the
-  low-latency parallel second-order DPLL with a 16QAM nearest-point detector.
+  low-latency parallel second-order DPLL with a 16QAM nearest-point detector,
+  a frequency-aided pull-in with its own lock detector, a frequency that
+  saturates at +/-1/(8T), and a clear after a programmable time without lock.
 - Pilot search and lock, quadrant-slip correction, X/Y exchange and
   realignment of up to +/-2 symbols, optional differential decoding.
 - Max-log demapper for QPSK and 16QAM, pilot flags, format and pilot-lock bits
   in tuser, 8-beat output FIFO on register-file macros.
 - APB4 registers with a data-aligned configuration commit, a monitor with
-  per-polarization SNR and loss-of-lock interrupts, and a C header
-  (`sw/svl_regs.h`).
+  per-polarization SNR, timing, carrier and pilot loss-of-lock interrupts,
+  and a C header (`sw/svl_regs.h`). `doc/interface.rst` gives the 16QAM
+  bring-up writes.
 
 ## Layout
 
@@ -59,20 +62,26 @@ make ci
 
 which runs `lint` (Verilator and slang on both builds), `elab` (the synthesis
 tool's elaboration check on both builds), `test` (every cocotb test on the
-simulator of record and on Verilator), `formal`, the coverage report and the
-mutants. `.ci/run` installs the Python packages of
+simulator of record, and on Verilator but for the large-build top tests, whose
+Verilator runs are `make test-verilator96`), `formal`, the coverage report and
+the mutants. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
 `tools/README.rst`. On an 8-core machine `.ci/run` took 1,390 s from a clean
 clone, with 370 test results passed and 8 known failures.
 
-Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`, `make cpr-capture`,
-`make cpr-jitter`, `make ber-sweep`, `make ber-sweep-16qam`,
-`make acq-sweep`, `make acq-sweep-16qam`, `make sim-top_acq_seeds`,
-`make float-chain`, `make sim-eq45_sweep`, `make sim-eq96_seeds`,
-`make sim-top_qam96` and `make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing, DPLL
-and BER measurements (`timing_targets`, `timing_targets96`, `cpr_targets`, `top_ber`), which fail
-on a missed target, and a shorter large-build 16QAM run (`top_qam96_short`).
+Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
+`make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make ber-sweep`,
+`make ber-sweep-16qam`, `make acq-sweep`, `make acq-sweep-16qam`,
+`make startup-16qam`, `make startup-16qam96`, `make startup-ber`,
+`make monitor-accuracy`, `make pn-burst-pick`, `make sim-top_acq_seeds`,
+`make sim-top_qam_seeds`, `make sim-top_offset_qam_search`, `make float-chain`,
+`make sim-eq45_sweep`, `make sim-eq96_seeds`, `make sim-top_qam96` and
+`make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing,
+DPLL and BER measurements (`timing_targets`, `timing_targets96`,
+`cpr_targets`, `top_ber`), which fail on a missed target, and a shorter
+large-build 16QAM run (`top_qam96_short`). Synthesis (`make synth`,
+`make synth-unit`) and layout (`make pnr`) also run outside CI.
 
 ## Measured results
 
@@ -103,13 +112,21 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
 | CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-cd_sqnr96` |
 | frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-foe` |
-| DPLL capture, Kp = 2^-4, Ki = 2^-7, L = 32 (bit-true model) | +/-0.025/T | 0.1/T | `cpr-capture` |
-| DPLL jitter penalty against the serial model, fj = 1 MHz, Aj 0 / 50 MHz | 0.58 / 1.13 dB, slips from 75 MHz | 0.3 dB | `cpr-jitter` |
-| DPLL jitter penalty at Kp = 2^-5 (information) | at most 0.10 dB up to 50 MHz, 2.21 dB at 100 MHz | | `cpr-jitter` |
-| DPLL jitter penalty, large build at the small build's bandwidth | at most 0.23 dB up to 75 MHz, slips at 100 MHz | | `cpr-jitter` |
+| DPLL capture with the frequency aid, Kp = 2^-4, Ki = 2^-7, L = 32, estimator and V&V off (bit-true model) | -0.125/T to +0.1/T at 10.85 to 11.34 dB | 0.1/T | `cpr-capture` |
+| DPLL capture at Kp = 2^-5 / large build | +/-0.125/T / +/-0.1/T | | `cpr-capture` |
+| DPLL jitter penalty against the serial model, fj = 1 MHz, Aj 0 / 50 MHz | 0.86 / 3.86 dB, BER 1e-3 not reached from 75 MHz | 0.3 dB | `cpr-jitter` |
+| DPLL jitter penalty at Kp = 2^-5 (the small build's reset) | 0.54 to 0.76 dB up to 75 MHz, 2.39 dB at 100 MHz | | `cpr-jitter` |
+| DPLL jitter penalty, large build at the small build's bandwidth | 0.95 dB at Aj 0, 0.62 dB at 50 MHz, 2.26 dB at 75 MHz | | `cpr-jitter` |
+| carrier lock changes after lock at 11.4 dB (aid gate) | none in 120,000 symbols, both builds | none | `sim-cpr_aid`, `sim-cpr_aid96` |
+| chain at +/-0.1/T, estimator and V&V off, QPSK, 16 dB | data equal, pilot and carrier lock held, latency equal to LATENCY (P = 32); P = 96 equal at -0.1/T, one wrong symbol in 19,200 at +0.1/T | 0.1/T | `sim-top_offset`, `sim-top_offset96` |
+| chain, 16QAM, largest offset captured with the estimator off | +/-0.08/T (+0.1/T also, -0.1/T not) | report | `sim-top_offset_qam`, `sim-top_offset_qam_search` (long) |
+| noise alone above the LOS threshold, then the far end at +0.1/T | locks on its own 1,056 cycles after the far end appears; one wrong symbol in 19,200 after lock | correct data | `sim-top_noise_start` |
+| start at -3 dB that clears to 16 dB, no register write | timing, EQ, CPR and pilot lock on their own, data equal, bit-exact with the chain model | | `sim-top_acq_noisy` |
+| Wiener phase-noise burst, QPSK and 16QAM | one slip counted, wrong decisions only from the burst to the next pilot, pilot lock held | one pilot period | `sim-top_pn_burst`, `sim-top_pn_burst96` |
 
 The DPLL misses at the stated settings follow from the block-recursion pole at
--1 of P*Kp = 2 (see the known issues).
+-1 of P*Kp = 2. Near its own BER 1e-3 point the aid's gate can open again after
+lock, which costs sensitivity (see the known issues).
 
 Verification beyond the tests, each run by `make ci`:
 
@@ -122,7 +139,20 @@ Verification beyond the tests, each run by `make ci`:
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
 (`make synth-unit`, and `make synth P=96` for the large build bottom-up).
 Every unit meets the clock at the small build but `svl_cpr`, which misses by
-65 ps. The large build is not complete yet (known issues).
+215 ps with the frequency aid. The bottom-up large build is not complete, and
+its `svl_eq` filter, gradient and tap-update paths miss by 438, 291 and
+61 ps (known issues).
+
+Layout (`make pnr`, `doc/layout.rst`) runs unit by unit at P = 32 under the
+OpenROAD flow scripts on ASAP7. `svl_cpr_loop`, `svl_interp` (with the NCO),
+`svl_ebuf` (with the write rotator), `svl_regs` and `svl_mon` are laid out
+with every net routed, no router DRC violation and positive setup and hold
+slack at WC and BC, and each routed netlist but `svl_interp`'s is proved
+equal to its RTL. The other units are not laid out, and the whole-design
+netlist has not been simulated (it would need about 130 GB). The synthesized
+`svl_demap` and `svl_pilot` netlists pass their unit tests, and the routed
+`svl_regs`, `svl_mon` and synthesized `svl_demap` leave reset with every
+control output known from an unknown start.
 
 ## Known issues
 
