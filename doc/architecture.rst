@@ -101,6 +101,17 @@ next valid block on, so a block is never processed with half its loop state
 restarted. Each unit specification states the exact block. Feedforward pipelines keep
 running, so the latency is the same before and after.
 
+Two other events restart part of the chain in the same way:
+
+- While loss of signal lasts, the timing loop and every unit behind it are
+  held in restart, and they acquire again when it clears. The front end
+  keeps running so that it sees the signal return, and it takes only the
+  relock pulse.
+- A timing acquisition time-out (``TL_ACQ``) restarts the equalizer, the
+  estimator, the carrier recovery, the pilot search and the demapper as a
+  relock does, while the timing loop starts its own acquisition again
+  (``doc/units/svl_tloop.rst``).
+
 Unit boundaries
 ---------------
 
@@ -142,7 +153,7 @@ Unit boundaries
    * - ``svl_cpr``
      - FOE output, ``foe_ph0_i``, ``foe_dw_i``
      - ``sym_t[P]`` per polarization, ``sym_side_t``; error return
-     - 36 (error 38)
+     - 37 (error 38)
    * - ``svl_pilot``
      - CPR output
      - ``sym_t[P]`` per polarization, pilot flags, ``side_t``
