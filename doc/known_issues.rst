@@ -85,7 +85,9 @@ Targets and conflicts
   an offset or jitter the loop needs 10.85 dB at Kp = 2^-4, 10.56 dB at
   Kp = 2^-5 and 10.95 dB in the large build (``make cpr-capture``), against
   10.58, 9.89 and 9.84 dB measured before the aid. Near its BER 1e-3 point
-  the gate can switch on again after lock, and the aid then slips the loop.
+  the gate can switch on again after lock, and the aid then slips the loop
+  while it is on. The float model shows the same from 9.5 to 10.5 dB
+  (``make dpll-float``), and at 11.4 dB no change was seen.
   ``make cpr-aid`` compares the reset settings with the aid disabled and with
   twice the threshold.
 - The serial reference loop at Kp = 0.12, Ki = 0.001 reaches BER 1e-3 at
@@ -129,7 +131,7 @@ Slow-corner synthesis of each unit alone (figures and targets in
 - The whole design has not been synthesized as one run. Every unit plus the
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
   macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) has
-  not been run to the end, and svl_cd and svl_eq are incomplete. The
+  not been run to the end, and svl_cd and svl_cpr are incomplete. The
   filter and gradient products of svl_eq miss by 438 and 291 ps and its tap update by 61 ps,
   and the coefficient product of svl_cd misses by 397 ps as a sub-module
   alone, from a port that is a register inside the unit
@@ -156,10 +158,6 @@ Design limits
   pull-in (``make dpll-float``, reset aid settings). The middle-ring lanes
   make the lane differences ambiguous at that residual. QPSK and the small
   build were not seen to do this.
-- At 9.5 to 10.5 dB QPSK the CPR aid gate can switch on again after lock
-  and slip the loop while it is on (``make dpll-float``, and in the bit-true
-  model ``make cpr-capture`` needs 10.56 dB at Kp = 2^-5 with the aid
-  against 9.89 dB without it). At 11.4 dB no change was seen.
 - The CPR frequency limit stops the frequency at the first value at or
   beyond +/-1/(8T), which can exceed the limit by one integral step plus one
   aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
@@ -197,8 +195,7 @@ Design limits
 - The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
   slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
   The limit is documented, not enforced.
-- QPSK at 10.5 dB: one seed does not stay pilot-locked. At 11.4 dB from
-  reset the timing preload of seeds 1 and 3 misses (about 416 ppm for a
+- QPSK at 11.4 dB from reset: the timing preload of seeds 1 and 3 misses (about 416 ppm for a
   300 ppm channel). They reach pilot lock only after the acquisition
   time-out has restarted timing, at cycles 2,018 and 2,734 of the run on the
   model without the frequency aid. The BER sweeps acquire at 16 dB first.
@@ -226,9 +223,10 @@ Verification gaps
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
-- ``make ci`` took 1,390 s on 8 cores, and its longest step is the 20-minute
-  compile of the large-build Verilator model. It has not been run on 2 cores,
-  where it would likely exceed 30 minutes.
+- The 1,390 s measured for ``make ci`` on 8 cores included the 20-minute
+  compile of the large-build Verilator top model, which CI no longer builds
+  (its tests run on Verilator in ``make test-verilator96``). CI has not been
+  timed since, and it has not been run on 2 cores.
 - The top-level slip tests force the slip by an exact quarter-turn step of
   the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
   the step, so up to 12 symbols before it may be wrong
