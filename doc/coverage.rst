@@ -21,11 +21,15 @@ Running it
    make coverage BUILD=build_c1 COV_TESTS="fe demap pilot"
    make coverage-report BUILD=build_c1 COV_TESTS="fe demap pilot"
 
-The first line runs every test in ``TESTS``, both builds included. The second
-runs a subset. The third merges existing data again without running anything,
-for example after an edit to the exclusion list. Builds and test folders go to
-``$(BUILD)/coverage``, and the report is also written to
-``$(BUILD)/coverage/report.txt`` with every missed line and branch arm.
+The first line runs every test in ``TESTS`` that runs on Verilator in CI,
+both builds included. The large-build top tests (``top96``, ``top_offset96``,
+``top_pn_burst96``, ``top_qam96_short`` and ``top_slip_reach96``) run on the
+simulator of record alone in CI, so they add no coverage data. The second
+line runs a subset. The third merges existing data again without running
+anything, for example after an edit to the exclusion list. The coverage data
+stays in the Verilator test folders under ``$(BUILD)/verilator``, and the
+report is also written to ``$(BUILD)/verilator/report.txt`` with every missed
+line and branch arm.
 
 Pass criteria
 -------------
@@ -86,8 +90,9 @@ Results
 -------
 
 The figures below come from the coverage report of one complete ``make ci``
-run from a clean clone, on the data of all 60 tests in ``TESTS``, both builds
-included.
+run from a clean clone, on the data of all 60 tests then in ``TESTS``, both
+builds included. That run came before the large-build top tests left the
+Verilator runs, and coverage has not been measured again since.
 
 .. list-table::
    :header-rows: 1
