@@ -162,11 +162,12 @@ Design limits
   beyond +/-1/(8T), which can exceed the limit by one integral step plus one
   aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
 - Changing l between epochs uses one integral sum twice or skips one.
-- 16QAM with the estimator off captures +/-0.08/T at the aid's reset
-  settings (``make sim-top_offset_qam_search``). At -0.1/T the Y frequency
-  runs to the +1/(8T) limit, where the aid's residual aliases to +0.025/T,
-  and stays there for the 3,500 cycles of the test, short of the 4,096-block
-  no-lock clear.
+- 16QAM with the estimator off captures +/-0.08/T
+  (``make sim-top_offset_qam_search``, run with the earlier no-lock clear of
+  4,096 blocks). At -0.1/T the Y frequency runs to the +1/(8T) limit, where
+  the aid's residual aliases to +0.025/T, and stays there for the 3,500
+  cycles of the test. The no-lock clear now resets to 1,536 blocks, and the
+  search has not been run again at that value.
 - The DC and AGC loops of the front end can oscillate for ``dc_shift`` or
   ``agc_shift`` below 2 because of their loop delays of 5 and 8 blocks. The
   limit is documented, not enforced.
@@ -239,8 +240,8 @@ Verification gaps
   run.
 - The noise-only start lasts 1,500 clocks (48,000 symbols at P = 32), far
   shorter than a real outage. In that time the aid walked the X frequency
-  to -0.12/T, near the limit, but the run does not reach the 4,096-block
-  no-lock clear.
+  to -0.12/T, near the limit, but the run does not reach the no-lock
+  clear (4,096 blocks when it was run, 1,536 at reset now).
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
 - ``test_top_frontend`` checks the monitor against the interface

@@ -982,8 +982,10 @@ Carrier capture, noise start and phase-noise bursts
 ---------------------------------------------------
 
 These runs were made on the simulator of record with the CPR frequency aid
-and its reset settings (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
+and its settings of the time (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
 1049, ``NOLOCK_BLOCKS`` 4096), on a machine shared with other simulations.
+``NOLOCK_BLOCKS`` now resets to 1536, and these runs have not been repeated
+at that value.
 ``sim-top_offset``, ``sim-top_noise_start`` and ``sim-top_pn_burst`` ran with
 the timing acquisition time-out at its reset value (1,024 blocks), the others
 before it was merged, with the time-out off. Each new test was also run once
