@@ -8,6 +8,16 @@ expected value comes from a Python model written from the specification, from
 numpy, or from the transmitted data of the channel model. The RTL is never the
 reference.
 
+Every test in ``TESTS`` runs in CI (``make test``) on both simulators, with
+one exception. The large-build top tests (``top96``, ``top_offset96``,
+``top_pn_burst96``, ``top_qam96_short`` and ``top_slip_reach96``) run on the
+simulator of record alone, because the large-build top model takes about 20
+minutes to compile in Verilator. ``make test-verilator96`` runs them on
+Verilator. Their runs add no coverage data, which comes from the other tests.
+Tests in ``LONG_TESTS`` run only by name. A known failure in
+``dv/known_failures.txt`` that holds for one make test alone carries that
+name after ``@`` (``@tlock96`` for ``tlock`` at P = 96).
+
 Testbench
 ---------
 
@@ -818,7 +828,7 @@ Design review findings
    * - R11 V&V with the estimator off
      - not yet covered at the top level
    * - R12 pilot delay and latency
-     - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``),
+     - ``test_top_qpsk`` and ``test_top_relock_and_reset`` (latency against ``LATENCY``),
        ``test_top_slip_across_idle`` (a slip confirmed across an EB idle at
        S = 256, with the latency unchanged)
    * - R13 estimator alias
@@ -833,7 +843,7 @@ Design review findings
    * - R17 real square-law line at 2 samples per symbol
      - ``test_top_qpsk`` through lock at 300 ppm; 500 ppm not yet covered
    * - R18 preload at odd EB parity
-     - ``test_top_relock_mid_traffic`` relocks at whatever parity the EB has,
+     - ``test_top_relock_and_reset`` relocks at whatever parity the EB has,
        ``test_tlock.test_relock_odd_parity`` places the restart so that the
        preload sees odd parity
 
