@@ -246,5 +246,6 @@ known issues.
      - ``test_frequency_rail``, ``test_relock_during_acquisition``,
        ``test_nolock_timeout`` and ``test_epoch_during_acquisition`` in
        ``make sim-cpr_aid`` and ``make sim-cpr_aid96``. The top-level case
-       (noise alone, then the far end at +0.1/T with the estimator off) has
-       no test yet.
+       (noise alone, then the far end at +0.1/T with the estimator off) is
+       ``make sim-top_noise_start``, a known failure with one wrong symbol
+       after lock, and its noise lasts 1,500 clocks rather than 1 ms.
