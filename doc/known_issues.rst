@@ -186,8 +186,9 @@ Design limits
 - 16QAM needs three writes beyond the reset values (``MODE``, ``EQ_CONV`` and
   ``FOE_CTRL``, listed under Bring-up in ``doc/interface.rst``). The reset
   values suit QPSK. Shorter blind phases than the reset lengths leave seed 5
-  of the BER setting with an unusable equalizer, so the bring-up keeps them.
-  DD-LMS then starts about 3,400 cycles after the relock.
+  of the BER setting with an unusable equalizer, so the bring-up keeps them
+  and DD-LMS starts only some 3,300 cycles after the relock (Bring-up in
+  ``doc/interface.rst``).
 - During a 16QAM start-up the pilot lock can be found and lost again in the
   blind phases (five of eight large-build model seeds). The ``tuser`` lock
   bits show it. The pilot-loss interrupt and count are armed only once the
