@@ -984,10 +984,6 @@ first pilot stayed wrong at S = 256 and 11 at S = 232, a rewrite reach of
 96 + k. At that delay ``sim-top_slip_idle`` passed at S = 192, the longest
 spacing it reached.
 
-Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
-targets, and the floating-point twin as a make target. Coverage of the RTL has
-not been measured with these tests.
-
 Carrier capture, noise start and phase-noise bursts
 ---------------------------------------------------
 
