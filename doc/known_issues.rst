@@ -136,7 +136,7 @@ Slow-corner synthesis of each unit alone (figures and targets in
   and the coefficient product of svl_cd misses by 397 ps as a sub-module
   alone, from a port that is a register inside the unit
   (``doc/timing.rst``).
-- Only some units are laid out (``make pnr``), and the synthesized netlist of
+- Only some units are laid out (``make pnr-unit UNIT=<module> P=32``), and the synthesized netlist of
   the whole design has not been simulated. ``doc/layout.rst`` lists the units
   that were laid out with their results, and the checks that were not run.
 - The equivalence check of the routed ``svl_interp`` gave no answer (exit 2,
