@@ -484,8 +484,10 @@ and that block already uses it. The reset value is ``MOD_QPSK``.
 The reset values are chosen as follows.
 
 - ``conv_thresh`` of 0.25 lies between a separated QPSK output at 10 dB SNR
-  (0.15) and the saddle (0.33 or more). For 16QAM software must raise it to
-  about 0.55 (9011), between 0.42 and 0.69.
+  (0.15) and the saddle (0.33 or more). For 16QAM the bring-up turns the
+  test off with ``conv_count`` 0 and keeps ``conv_thresh`` at its reset
+  value, because at the SNR of the BER setting a separated 16QAM output does
+  not lie reliably below the saddle (Bring-up in ``doc/interface.rst``).
 - ``conv_count`` of 8 asks for eight windows in a row, 1024 measured
   symbols, so a mixed output that crosses the threshold by chance does not end
   the phase.
