@@ -283,7 +283,7 @@ Seen at the ports:
 - ``SNAP_EVENTS`` counts LOS entries.
 
 Note that LOS is raised only after ``FE_LOS_HOLD`` blocks of low power. A
-block reaches the pilot unit at least 114 cycles after it leaves the front end
+block reaches the pilot unit at least 107 cycles after it leaves the front end
 (the sum of the CD, interpolator, EB, equalizer, estimator and carrier recovery
 latencies), so with a hold of up to 100 blocks (the reset value is 16) every
 beat made from a block of low power has its lock bits low. With a longer hold some of those

@@ -526,7 +526,10 @@ the bring-up lengths, the time-out and the CPR aid they gave -0.23 dB (QPSK)
 and 0.40 dB (16QAM).
 
 The 16QAM and BER tests gave these results on the simulator of record (test
-time as the simulator reports it, on a loaded machine):
+time as the simulator reports it, on a loaded machine). The latencies of
+``sim-top_qam`` (139) and ``sim-top_qam96`` (130) were measured on earlier
+sources with other carrier recovery and pilot delays. Each test checks it
+against the latency of the register model, now 137 and 132 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -853,7 +856,8 @@ Results
 These runs were made on the small build with ``BUILD=build_v1``, on a machine
 shared with other simulations. The test time is the simulator's own figure
 and leaves out the build. Figures in the run-time section come from the same
-runs.
+runs. They predate the present carrier recovery and pilot delays, so the
+latency they show is 134 cycles where ``LATENCY`` now reads 137.
 
 .. list-table::
    :header-rows: 1
