@@ -523,8 +523,8 @@ meet it with wide margins.
 Carrier recovery at P = 96
 --------------------------
 
-``svl_cpr`` was synthesized whole at P = 96, so the single-cycle proportional
-loop is timed in place with its tags leaving pipeline registers. Each row
+Before the frequency aid, ``svl_cpr`` was synthesized whole at P = 96, so the
+single-cycle proportional loop is timed in place with its tags leaving pipeline registers. Each row
 below names the source it was run on.
 
 .. list-table::
@@ -581,7 +581,8 @@ behind its own carry-select adder, and the lane phase to -190 ps, where the
 copies of Kp were merged again into one decoder with 174 loads. At P = 32 it
 gave -289 ps on the integral sum, and with the integral sum back on a plain
 add (a form that was not committed) -262 ps on the lane phase. The change was
-therefore reverted, and the unit ships as ``3cf90e2``, the best of the runs (-95 ps at P = 96, -65 ps at P = 32). The
+therefore reverted, and ``3cf90e2`` stayed the best of these runs (-95 ps at
+P = 96, -65 ps at P = 32) until the frequency aid was added. The
 proportional loop keeps its single cycle in every form.
 
 The loop alone was also run on intermediate forms
