@@ -833,7 +833,8 @@ The following were not run, so no figure here stands for them.
   belongs to ``3cf90e2``, before the aid.
 - ``svl_foe`` at P = 32 after the two changes above. Its row in the small
   build's table is from before them.
-- Hold timing, the fast corner, layout and the equivalence check of the
-  netlists. Synthesis times setup only, and ``make pnr`` is not built yet.
+- Hold timing and the fast corner in synthesis, which times setup only.
+  Some units were laid out and checked at both corners and for equivalence
+  with their RTL, with the results in ``doc/layout.rst``.
 
 The units keep changing, so each figure belongs to its own run.
