@@ -59,11 +59,11 @@ known issues.
      - None inside the required structure. Listed in the known issues, measured
        at the stated settings and at Kp = 2^-5. The large build uses Kp = 2^-6
        with Ki rescaled.
-     - open: ``test_capture`` in ``make sim-cpr`` and
-       ``test_capture_stated``, ``test_jitter_stated`` in
-       ``make sim-cpr_targets`` fail as predicted (listed); the sweeps
-       ``make cpr-capture`` and ``make cpr-jitter`` report the stated
-       settings and Kp = 2^-5
+     - open: ``test_jitter_stated`` in ``make sim-cpr_targets`` fails as
+       predicted (listed). ``test_capture`` in ``make sim-cpr`` and
+       ``test_capture_stated`` in ``make sim-cpr_targets`` pass with the
+       frequency aid. The sweeps ``make cpr-capture`` and
+       ``make cpr-jitter`` report the stated settings and Kp = 2^-5
    * - R5
      - The single-cycle proportional loop at P = 96 built lane by lane takes
        about 2.65 ns plus register overhead.
