@@ -227,8 +227,9 @@ Verification gaps
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
 - The 1,390 s measured for ``make ci`` on 8 cores included the 20-minute
   compile of the large-build Verilator top model, which CI no longer builds
-  (its tests run on Verilator in ``make test-verilator96``). CI has not been
-  timed since, and it has not been run on 2 cores.
+  (its tests run on Verilator only in ``make test-verilator96``, and they
+  add no coverage data). CI has not been timed since, and it has not been
+  run on 2 cores.
 - The top-level slip tests force the slip by an exact quarter-turn step of
   the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
   the step, so up to 12 symbols before it may be wrong
