@@ -254,8 +254,9 @@ Verification gaps
 - The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
   SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
-  tests other than ``sim-tacq`` run without the acquisition time-out. The
-  top-level tests run with its reset value.
+  tests other than ``sim-tacq`` and the two noisy starts of ``sim-tlock``
+  run without the acquisition time-out. The top-level tests run with its
+  reset value.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.
