@@ -256,7 +256,9 @@ Verification gaps
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
   tests other than ``sim-tacq`` and the two noisy starts of ``sim-tlock``
   run without the acquisition time-out. The top-level tests run with its
-  reset value.
+  reset value, except ``test_top_cma_timeout`` (``make sim-top_startup``),
+  which sets ``TL_ACQ.TIMEOUT`` to 0 because a time-out on its noisy start
+  would restart the equalizer and clear the X restart count it checks.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.
