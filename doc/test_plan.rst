@@ -248,8 +248,9 @@ whole window, so a lost or repeated symbol also fails.
        separated output still misses the dispersion threshold, and at 16 dB
        after that. The X-only time-out is 96 updates. Shortly before the
        channel clears the sequence is still in X-only CMA with at least two X
-       restarts counted. The timing acquisition also fails on such a start
-       and nothing re-acquires by itself, so the test relocks once the
+       restarts counted. The timing acquisition also fails on such a start.
+       Its time-out would restart the equalizer and clear the X restart
+       count, so the test sets ``TL_ACQ.TIMEOUT`` to 0 and relocks once the
        channel clears, then requires lock and right data.
    * - ``sim-top_startup``
      - ``test_top_reseed``
