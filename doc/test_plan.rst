@@ -737,8 +737,8 @@ outcome against the transmitted data or the channel's true timing.
    * - ``sim-tlock``, ``sim-tlock96``
      - Lock and lock metric against the model in every cycle. Lock at 100,
        300 and 500 ppm within 20,000 symbols and held, no lock on zeros,
-       white or band-shaped noise, lock lost after the signal vanishes, a
-       relock whose preload sees odd EB parity, centroid pulses that act
+       white or band-shaped noise, lock lost after the signal vanishes, empty
+       windows (65535) after a restart on zeros, a relock whose preload sees odd EB parity, centroid pulses that act
        only from the 1,025th after lock, and a centroid bias that leaks away
        once lock has fallen on a vanished signal. A 300 ppm channel that
        starts at -3 dB or 4 dB and clears to 12 dB, with the reset
@@ -940,6 +940,10 @@ machine, so no test time is given for them.
      - 2 of 2 pass, bit-exact with the model: ``test_convergence_seeds``
        (SNR 24.6 dB or more) and ``test_convergence_reset_steps`` at the
        large build's reset steps (SNR 26.8 dB or more)
+
+The counts are those of the runs. The suites have changed since, and
+``test_tlock``, ``test_pilot_sync`` and ``test_regs`` hold 11, 10 and 6 tests
+today.
 
 The top-level slip tests gave these results on the small build and, for
 ``sim-top_slip_reach96``, the large build, with the pilot delay of
