@@ -251,6 +251,10 @@ Verification gaps
   rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
   scenario for which the bounds are stated. Its loss-of-signal bound (a few
   cycles of interrupt delay) is the testbench's own.
+- The monitor bounds were checked by ``make monitor-accuracy`` on the chain
+  model without the frequency aid. With the aid at placeholder settings the
+  QPSK points at 10 and 11.4 dB did not hold pilot lock, and the run has not
+  been judged with the aid at its reset values.
 - The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
   SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
