@@ -101,5 +101,6 @@ through the detector's assertion. On the source of that run the timing
 loop's configuration word in the package had gained ``acq_timeout`` and the
 loop model had not yet, so the older tests of ``timing`` and ``tlock`` failed
 before any mutant was applied. The kills of M03, M16, M39 and M41 in that run
-therefore say nothing until the model follows the package. Rows drawn before the change of the draw
+therefore say nothing. The present loop model carries ``acq_timeout``, but
+``make mutants`` has not been run again on the present source. Rows drawn before the change of the draw
 are kept, so M10 still mutates a continuation line of an assertion.
