@@ -21,7 +21,8 @@ Ports
      - meaning
    * - ``restart_i``
      - 1
-     - one-cycle pulse, restarts the noise estimate
+     - restarts the noise estimate (a one-cycle pulse, or high
+       throughout loss of signal)
    * - ``cfg_i``
      - ``cfg_demap_t``
      - active configuration

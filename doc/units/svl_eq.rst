@@ -27,7 +27,8 @@ Ports
      - meaning
    * - ``restart_i``
      - 1
-     - one-cycle pulse, returns taps and sequence to their reset state
+     - returns taps and sequence to their reset state (a one-cycle pulse, or high
+       throughout loss of signal)
    * - ``cfg_i``, ``mod_i``
      - ``cfg_eq_t``, ``mod_e``
      - active configuration

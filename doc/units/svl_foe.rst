@@ -19,7 +19,8 @@ Ports
      - meaning
    * - ``restart_i``
      - 1
-     - one-cycle pulse, returns the estimator and phase to their reset state
+     - returns the estimator and phase to their reset state (a one-cycle pulse, or high
+       throughout loss of signal)
    * - ``cfg_i``
      - ``cfg_foe_t``
      - active configuration

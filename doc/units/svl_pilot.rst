@@ -26,7 +26,8 @@ Ports
      - meaning
    * - ``restart_i``
      - 1
-     - one-cycle pulse, restarts the search
+     - restarts the search (a one-cycle pulse, or high
+       throughout loss of signal)
    * - ``cfg_i``
      - ``cfg_pilot_t``
      - active configuration
