@@ -59,11 +59,11 @@ known issues.
      - None inside the required structure. Listed in the known issues, measured
        at the stated settings and at Kp = 2^-5. The large build uses Kp = 2^-6
        with Ki rescaled.
-     - open: ``test_capture`` in ``make sim-cpr`` and
-       ``test_capture_stated``, ``test_jitter_stated`` in
-       ``make sim-cpr_targets`` fail as predicted (listed); the sweeps
-       ``make cpr-capture`` and ``make cpr-jitter`` report the stated
-       settings and Kp = 2^-5
+     - open: ``test_jitter_stated`` in ``make sim-cpr_targets`` fails as
+       predicted (listed). ``test_capture`` in ``make sim-cpr`` and
+       ``test_capture_stated`` in ``make sim-cpr_targets`` pass with the
+       frequency aid. The sweeps ``make cpr-capture`` and
+       ``make cpr-jitter`` report the stated settings and Kp = 2^-5
    * - R5
      - The single-cycle proportional loop at P = 96 built lane by lane takes
        about 2.65 ns plus register overhead.
@@ -246,5 +246,6 @@ known issues.
      - ``test_frequency_rail``, ``test_relock_during_acquisition``,
        ``test_nolock_timeout`` and ``test_epoch_during_acquisition`` in
        ``make sim-cpr_aid`` and ``make sim-cpr_aid96``. The top-level case
-       (noise alone, then the far end at +0.1/T with the estimator off) has
-       no test yet.
+       (noise alone, then the far end at +0.1/T with the estimator off) is
+       ``make sim-top_noise_start``, a known failure with one wrong symbol
+       after lock, and its noise lasts 1,500 clocks rather than 1 ms.

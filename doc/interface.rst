@@ -147,7 +147,11 @@ A relock (``CTRL.RELOCK``) restarts every adaptive loop and the pilot search
 without touching the configuration, the coefficient banks, the pipelines or the
 output FIFO, so the latency is the same before and after. Data keeps flowing
 and is wrong until the loops have locked again. Loss of signal holds the same
-restart for as long as it lasts, as described below.
+restart for as long as it lasts, as described below. A timing acquisition that
+has not locked within ``TL_ACQ.TIMEOUT`` blocks restarts the timing loop and
+every loop behind the EB in the same way, with no register access
+(``doc/units/svl_tloop.rst``). The AGC and DC loops of the front end are not
+restarted by it.
 
 Bring-up
 --------
@@ -283,7 +287,7 @@ Seen at the ports:
 - ``SNAP_EVENTS`` counts LOS entries.
 
 Note that LOS is raised only after ``FE_LOS_HOLD`` blocks of low power. A
-block reaches the pilot unit at least 114 cycles after it leaves the front end
+block reaches the pilot unit at least 107 cycles after it leaves the front end
 (the sum of the CD, interpolator, EB, equalizer, estimator and carrier recovery
 latencies), so with a hold of up to 100 blocks (the reset value is 16) every
 beat made from a block of low power has its lock bits low. With a longer hold some of those

@@ -85,7 +85,9 @@ Targets and conflicts
   an offset or jitter the loop needs 10.85 dB at Kp = 2^-4, 10.56 dB at
   Kp = 2^-5 and 10.95 dB in the large build (``make cpr-capture``), against
   10.58, 9.89 and 9.84 dB measured before the aid. Near its BER 1e-3 point
-  the gate can switch on again after lock, and the aid then slips the loop.
+  the gate can switch on again after lock, and the aid then slips the loop
+  while it is on. The float model shows the same from 9.5 to 10.5 dB
+  (``make dpll-float``), and at 11.4 dB no change was seen.
   ``make cpr-aid`` compares the reset settings with the aid disabled and with
   twice the threshold.
 - The serial reference loop at Kp = 0.12, Ki = 0.001 reaches BER 1e-3 at
@@ -129,12 +131,12 @@ Slow-corner synthesis of each unit alone (figures and targets in
 - The whole design has not been synthesized as one run. Every unit plus the
   top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
   macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) has
-  not been run to the end, and svl_cd and svl_eq are incomplete. The
+  not been run to the end, and svl_cd and svl_cpr are incomplete. The
   filter and gradient products of svl_eq miss by 438 and 291 ps and its tap update by 61 ps,
   and the coefficient product of svl_cd misses by 397 ps as a sub-module
   alone, from a port that is a register inside the unit
   (``doc/timing.rst``).
-- Only some units are laid out (``make pnr``), and the synthesized netlist of
+- Only some units are laid out (``make pnr-unit UNIT=<module> P=32``), and the synthesized netlist of
   the whole design has not been simulated. ``doc/layout.rst`` lists the units
   that were laid out with their results, and the checks that were not run.
 - The equivalence check of the routed ``svl_interp`` gave no answer (exit 2,
@@ -156,19 +158,16 @@ Design limits
   pull-in (``make dpll-float``, reset aid settings). The middle-ring lanes
   make the lane differences ambiguous at that residual. QPSK and the small
   build were not seen to do this.
-- At 9.5 to 10.5 dB QPSK the CPR aid gate can switch on again after lock
-  and slip the loop while it is on (``make dpll-float``, and in the bit-true
-  model ``make cpr-capture`` needs 10.56 dB at Kp = 2^-5 with the aid
-  against 9.89 dB without it). At 11.4 dB no change was seen.
 - The CPR frequency limit stops the frequency at the first value at or
   beyond +/-1/(8T), which can exceed the limit by one integral step plus one
   aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
 - Changing l between epochs uses one integral sum twice or skips one.
-- 16QAM with the estimator off captures +/-0.08/T at the aid's reset
-  settings (``make sim-top_offset_qam_search``). At -0.1/T the Y frequency
-  runs to the +1/(8T) limit, where the aid's residual aliases to +0.025/T,
-  and stays there for the 3,500 cycles of the test, short of the 4,096-block
-  no-lock clear.
+- 16QAM with the estimator off captures +/-0.08/T
+  (``make sim-top_offset_qam_search``, run with the earlier no-lock clear of
+  4,096 blocks). At -0.1/T the Y frequency runs to the +1/(8T) limit, where
+  the aid's residual aliases to +0.025/T, and stays there for the 3,500
+  cycles of the test. The no-lock clear now resets to 1,536 blocks, and the
+  search has not been run again at that value.
 - The DC and AGC loops of the front end can oscillate for ``dc_shift`` or
   ``agc_shift`` below 2 because of their loop delays of 5 and 8 blocks. The
   limit is documented, not enforced.
@@ -187,8 +186,9 @@ Design limits
 - 16QAM needs three writes beyond the reset values (``MODE``, ``EQ_CONV`` and
   ``FOE_CTRL``, listed under Bring-up in ``doc/interface.rst``). The reset
   values suit QPSK. Shorter blind phases than the reset lengths leave seed 5
-  of the BER setting with an unusable equalizer, so the bring-up keeps them.
-  DD-LMS then starts about 3,400 cycles after the relock.
+  of the BER setting with an unusable equalizer, so the bring-up keeps them
+  and DD-LMS starts only some 3,300 cycles after the relock (Bring-up in
+  ``doc/interface.rst``).
 - During a 16QAM start-up the pilot lock can be found and lost again in the
   blind phases (five of eight large-build model seeds). The ``tuser`` lock
   bits show it. The pilot-loss interrupt and count are armed only once the
@@ -197,8 +197,7 @@ Design limits
 - The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
   slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
   The limit is documented, not enforced.
-- QPSK at 10.5 dB: one seed does not stay pilot-locked. At 11.4 dB from
-  reset the timing preload of seeds 1 and 3 misses (about 416 ppm for a
+- QPSK at 11.4 dB from reset: the timing preload of seeds 1 and 3 misses (about 416 ppm for a
   300 ppm channel). They reach pilot lock only after the acquisition
   time-out has restarted timing, at cycles 2,018 and 2,734 of the run on the
   model without the frequency aid. The BER sweeps acquire at 16 dB first.
@@ -226,9 +225,11 @@ Verification gaps
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
-- ``make ci`` took 1,390 s on 8 cores, and its longest step is the 20-minute
-  compile of the large-build Verilator model. It has not been run on 2 cores,
-  where it would likely exceed 30 minutes.
+- The 1,390 s measured for ``make ci`` on 8 cores included the 20-minute
+  compile of the large-build Verilator top model, which CI no longer builds
+  (its tests run on Verilator only in ``make test-verilator96``, and they
+  add no coverage data). CI has not been timed since, and it has not been
+  run on 2 cores.
 - The top-level slip tests force the slip by an exact quarter-turn step of
   the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
   the step, so up to 12 symbols before it may be wrong
@@ -241,8 +242,8 @@ Verification gaps
   run.
 - The noise-only start lasts 1,500 clocks (48,000 symbols at P = 32), far
   shorter than a real outage. In that time the aid walked the X frequency
-  to -0.12/T, near the limit, but the run does not reach the 4,096-block
-  no-lock clear.
+  to -0.12/T, near the limit, but the run does not reach the no-lock
+  clear (4,096 blocks when it was run, 1,536 at reset now).
 - Differential decoding has one enable (``PILOT_CTRL.DIFF_EN``) for both
   polarizations, not one per polarization.
 - ``test_top_frontend`` checks the monitor against the interface
@@ -250,11 +251,18 @@ Verification gaps
   rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
   scenario for which the bounds are stated. Its loss-of-signal bound (a few
   cycles of interrupt delay) is the testbench's own.
+- The monitor bounds were checked by ``make monitor-accuracy`` on the chain
+  model without the frequency aid. With the aid at placeholder settings the
+  QPSK points at 10 and 11.4 dB did not hold pilot lock, and the run has not
+  been judged with the aid at its reset values.
 - The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
   SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
-  tests other than ``sim-tacq`` run without the acquisition time-out. The
-  top-level tests run with its reset value.
+  tests other than ``sim-tacq`` and the two noisy starts of ``sim-tlock``
+  run without the acquisition time-out. The top-level tests run with its
+  reset value, except ``test_top_cma_timeout`` (``make sim-top_startup``),
+  which sets ``TL_ACQ.TIMEOUT`` to 0 because a time-out on its noisy start
+  would restart the equalizer and clear the X restart count it checks.
 - Formal proofs run at P = 4 only. Pilot flags, the stage-one search and the
   X/Y assignment are not proved, the pilot proof relies on the unit's own alive
   mask, and the register proof takes the CD bank in use as an input.

@@ -8,6 +8,16 @@ expected value comes from a Python model written from the specification, from
 numpy, or from the transmitted data of the channel model. The RTL is never the
 reference.
 
+Every test in ``TESTS`` runs in CI (``make test``) on both simulators, with
+one exception. The large-build top tests (``top96``, ``top_offset96``,
+``top_pn_burst96``, ``top_qam96_short`` and ``top_slip_reach96``) run on the
+simulator of record alone, because the large-build top model takes about 20
+minutes to compile in Verilator. ``make test-verilator96`` runs them on
+Verilator. Their runs add no coverage data, which comes from the other tests.
+Tests in ``LONG_TESTS`` run only by name. A known failure in
+``dv/known_failures.txt`` that holds for one make test alone carries that
+name after ``@`` (``@tlock96`` for ``tlock`` at P = 96).
+
 Testbench
 ---------
 
@@ -238,8 +248,9 @@ whole window, so a lost or repeated symbol also fails.
        separated output still misses the dispersion threshold, and at 16 dB
        after that. The X-only time-out is 96 updates. Shortly before the
        channel clears the sequence is still in X-only CMA with at least two X
-       restarts counted. The timing acquisition also fails on such a start
-       and nothing re-acquires by itself, so the test relocks once the
+       restarts counted. The timing acquisition also fails on such a start.
+       Its time-out would restart the equalizer and clear the X restart
+       count, so the test sets ``TL_ACQ.TIMEOUT`` to 0 and relocks once the
        channel clears, then requires lock and right data.
    * - ``sim-top_startup``
      - ``test_top_reseed``
@@ -516,7 +527,10 @@ the bring-up lengths, the time-out and the CPR aid they gave -0.23 dB (QPSK)
 and 0.40 dB (16QAM).
 
 The 16QAM and BER tests gave these results on the simulator of record (test
-time as the simulator reports it, on a loaded machine):
+time as the simulator reports it, on a loaded machine). The latencies of
+``sim-top_qam`` (139) and ``sim-top_qam96`` (130) were measured on earlier
+sources with other carrier recovery and pilot delays. Each test checks it
+against the latency of the register model, now 137 and 132 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -723,8 +737,8 @@ outcome against the transmitted data or the channel's true timing.
    * - ``sim-tlock``, ``sim-tlock96``
      - Lock and lock metric against the model in every cycle. Lock at 100,
        300 and 500 ppm within 20,000 symbols and held, no lock on zeros,
-       white or band-shaped noise, lock lost after the signal vanishes, a
-       relock whose preload sees odd EB parity, centroid pulses that act
+       white or band-shaped noise, lock lost after the signal vanishes, empty
+       windows (65535) after a restart on zeros, a relock whose preload sees odd EB parity, centroid pulses that act
        only from the 1,025th after lock, and a centroid bias that leaks away
        once lock has fallen on a vanished signal. A 300 ppm channel that
        starts at -3 dB or 4 dB and clears to 12 dB, with the reset
@@ -818,7 +832,7 @@ Design review findings
    * - R11 V&V with the estimator off
      - not yet covered at the top level
    * - R12 pilot delay and latency
-     - ``test_top_qpsk`` and ``test_top_reset_*`` (latency against ``LATENCY``),
+     - ``test_top_qpsk`` and ``test_top_relock_and_reset`` (latency against ``LATENCY``),
        ``test_top_slip_across_idle`` (a slip confirmed across an EB idle at
        S = 256, with the latency unchanged)
    * - R13 estimator alias
@@ -833,7 +847,7 @@ Design review findings
    * - R17 real square-law line at 2 samples per symbol
      - ``test_top_qpsk`` through lock at 300 ppm; 500 ppm not yet covered
    * - R18 preload at odd EB parity
-     - ``test_top_relock_mid_traffic`` relocks at whatever parity the EB has,
+     - ``test_top_relock_and_reset`` relocks at whatever parity the EB has,
        ``test_tlock.test_relock_odd_parity`` places the restart so that the
        preload sees odd parity
 
@@ -843,7 +857,8 @@ Results
 These runs were made on the small build with ``BUILD=build_v1``, on a machine
 shared with other simulations. The test time is the simulator's own figure
 and leaves out the build. Figures in the run-time section come from the same
-runs.
+runs. They predate the present carrier recovery and pilot delays, so the
+latency they show is 134 cycles where ``LATENCY`` now reads 137.
 
 .. list-table::
    :header-rows: 1
@@ -926,6 +941,10 @@ machine, so no test time is given for them.
        (SNR 24.6 dB or more) and ``test_convergence_reset_steps`` at the
        large build's reset steps (SNR 26.8 dB or more)
 
+The counts are those of the runs. The suites have changed since, and
+``test_tlock``, ``test_pilot_sync`` and ``test_regs`` hold 11, 10 and 6 tests
+today.
+
 The top-level slip tests gave these results on the small build and, for
 ``sim-top_slip_reach96``, the large build, with the pilot delay of
 ceil(256/P) + 6. The test time is the simulator's own figure on a loaded
@@ -974,16 +993,14 @@ first pilot stayed wrong at S = 256 and 11 at S = 232, a rewrite reach of
 96 + k. At that delay ``sim-top_slip_idle`` passed at S = 192, the longest
 spacing it reached.
 
-Not run: the large build, 16QAM data, the timing, whole-chain and DPLL
-targets, and the floating-point twin as a make target. Coverage of the RTL has
-not been measured with these tests.
-
 Carrier capture, noise start and phase-noise bursts
 ---------------------------------------------------
 
 These runs were made on the simulator of record with the CPR frequency aid
-and its reset settings (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
+and its settings of the time (``AID_SHIFT`` 3, ``AID_COUNT`` 16, ``AID_THRESH``
 1049, ``NOLOCK_BLOCKS`` 4096), on a machine shared with other simulations.
+``NOLOCK_BLOCKS`` now resets to 1536, and these runs have not been repeated
+at that value.
 ``sim-top_offset``, ``sim-top_noise_start`` and ``sim-top_pn_burst`` ran with
 the timing acquisition time-out at its reset value (1,024 blocks), the others
 before it was merged, with the time-out off. Each new test was also run once
