@@ -79,7 +79,7 @@ def main():
     parser.add_argument("--tests", nargs="*", help="run only rows caught by these tests")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
+    parser.add_argument("--limit", type=int, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
