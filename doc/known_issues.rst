@@ -43,11 +43,6 @@ Failing tests
   carrier recovery model as it was before the frequency aid, and nothing else
   changed, every seed of both holds lock and pilot lock is found two to three
   times earlier, so the carrier recovery is the loop that fails first.
-- ``make startup-16qam`` (long, chain model, run with the placeholder aid
-  settings AID_SHIFT 4 and AID_THRESH 64). Seed 16 of 20 reaches a decision
-  SNR of 21.41 dB but shows a BER of 1.1e-3 in its last 1,000 cycles, which
-  looks like carrier slips. Without the frequency aid the same seed has a BER
-  of 7.9e-6. It has not been rerun at the aid's reset values.
 - ``test_top_offset96.test_top_offset_positive_large``
   (``make sim-top_offset96``). At +0.1/T with the estimator off the large
   build captures the offset (``SNAP_CPR`` within 0.0001/T, both carrier lock
@@ -61,10 +56,13 @@ Failing tests
   One symbol of the 19,200 compared on X is then wrong, as in the
   large-build offset run. Without the time-out (``TL_ACQ.TIMEOUT`` 0) the
   timing loop finishes its acquisition on the noise and never locks.
-- Mutants M31, M38 and M40 survive (``make mutants``). Each changes the reset
-  value of a register that is reloaded before it is read, so no test can see
-  it, and the equivalence check ran out of its budget on each
-  (``doc/mutants.rst``). They are listed as ``mutant:`` entries.
+- Mutants M31, M37, M38 and M40 survive (``make mutants``). M31, M38 and M40
+  each change the reset value of a register that is reloaded before it is
+  read, so no test can see it, and the equivalence check ran out of its
+  budget on each. M37 leaves the lock detector's midpoint sum at all ones
+  after a restart, and ``test_tlock.test_restart_in_silence`` does not catch
+  it. None of the four is proved (``doc/mutants.rst``). They are listed as
+  ``mutant:`` entries.
 
 Targets and conflicts
 ---------------------

@@ -134,7 +134,7 @@ Verification beyond the tests, each run by `make ci`:
 |---|---|---|
 | line and branch coverage on Verilator, all tests | 99.3% of lines and 98.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
-| 30 deliberate RTL faults | 22 killed, 2 proved equivalent, 2 waived, 3 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
+| 30 deliberate RTL faults | 22 killed, 2 proved equivalent, 2 waived, 4 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
 (`make synth-unit`, and `make synth P=96` for the large build bottom-up).
