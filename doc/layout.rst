@@ -106,7 +106,8 @@ Each unit below was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``
 ``svl_interp`` and ``svl_ebuf`` were run on ``ad3df92``, as were the first
 rows of ``svl_cpr_loop``, ``svl_regs`` and ``svl_mon``. Rows marked
 ``9d87f97`` were run again after the carrier recovery changes of that merge,
-which also touch the register block and the monitor. Cells are the logic
+which also touch the register block and the monitor. Rows marked ``ef31fa1``
+were run on that commit. Cells are the logic
 cells after layout, without taps and fillers. Slack figures are the worst
 slack and the total negative slack in picoseconds.
 
@@ -209,6 +210,17 @@ slack and the total negative slack in picoseconds.
      - +1827.8 / 0
      - +31.2 / 0
      - +24.7 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_pilot`` (``ef31fa1``)
+     - 121,146
+     - 143,413
+     - 42,682 um²
+     - +878.8 / 0
+     - +2042.8 / 0
+     - +36.3 / 0
+     - +12.2 / 0
      - 0
      - 0
      - equivalent
