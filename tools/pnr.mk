@@ -76,12 +76,16 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['synth/stages']
 budget_wall_s: $(PNR_EQUIV_WALL)
+budget_rss_gb: $(PNR_EQUIV_RSS)
 report_json: 'equiv.json'
 endef
 export pnr_equiv_job
 space := $(subst ,, )
 comma := ,
 PNR_EQUIV_WALL ?= 1800
+# The check stops by itself at this size, so it ends with no answer rather than
+# being killed while the machine is shared.
+PNR_EQUIV_RSS ?= 10
 
 pnr-equiv: pnr-ref
 	@mkdir -p $(PNR_DIR)/routed
