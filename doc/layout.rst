@@ -224,6 +224,17 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_demap`` (``ef31fa1``)
+     - 190,535
+     - 235,817
+     - 68,425 um²
+     - +525.2 / 0
+     - +1871.1 / 0
+     - +42.4 / 0
+     - +8.9 / 0
+     - 0
+     - 0
+     - equivalent
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
