@@ -7,7 +7,7 @@ PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_CORES ?= 4
 
 # UNIT and P pick the block, as for synth-unit.
-PNR_UNITS ?= svl_cpr_loop svl_interp svl_ebuf svl_regs svl_mon
+PNR_UNITS ?= svl_cpr_loop svl_interp svl_ebuf svl_regs svl_mon svl_pilot svl_demap svl_tloop
 PNR_DIR = $(BUILD)/pnr/$(UNIT)_P$(P)
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(UNIT)/base
