@@ -81,10 +81,16 @@ Slow-corner synthesis of each unit alone (figures and targets in
   macros at P = 32. At P = 96 only svl_cpr, svl_pilot, svl_demap, svl_fe and
   svl_interp were synthesized, and all but svl_cpr meet.
 - Only some units are laid out (``make pnr``), and the synthesized netlist of
-  the whole design has not been simulated. ``doc/layout.rst`` lists the units
-  that were laid out with their results, and the checks that were not run.
-- The equivalence check of the routed ``svl_interp`` gave no answer (exit 2,
-  ended by the memory limit), so that netlist is not proved equal to its RTL
+  the whole design has not been simulated. At P = 32 ``svl_cpr_loop``,
+  ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
+  ``svl_demap`` and ``svl_tloop`` are laid out and meet the pass criteria.
+  ``svl_foe`` was synthesized for layout but not laid out for lack of time,
+  and ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are too large for
+  the machine. ``doc/layout.rst`` lists the results and the checks that were
+  not run.
+- The equivalence check of the routed ``svl_interp`` gave no answer in two
+  runs (exit 2, ended once by the memory limit and once by the wall budget of
+  1800 s), so that netlist is not proved equal to its RTL
   (``make pnr-equiv UNIT=svl_interp P=32``).
 
 Design limits

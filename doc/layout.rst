@@ -235,6 +235,21 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_tloop`` (``ef31fa1``)
+     - 160,481
+     - 223,040
+     - 53,099 um²
+     - +369.3 / 0
+     - +1621.1 / 0
+     - +43.3 / 0
+     - +14.1 / 0
+     - 0
+     - 0
+     - equivalent
+
+The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
+and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
+equivalence check of these three took under 7 minutes.
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,13 +280,16 @@ netlist is the final Verilog of the flow without tap and filler cells. The
 check runs in the one-way mode, in which every power-up state of the netlist
 must behave as some power-up state of the RTL, from the clock ``clk_i``.
 Registers are matched freely, not one to one, and the synthesis stages serve
-as hints.
+as hints. The check stops with no answer after 1800 s or at 10 GB of memory,
+whichever comes first.
 
-The check of ``svl_interp`` (511,753 cells) gave no answer. It was ended
-after 947 s by the memory limit, with the machine shared by other jobs, and
-reported exit 2, which does not count as a pass. The routed netlist of
-``svl_interp`` is therefore not proved equal to its RTL. A check of its
-sub-modules one at a time was not tried.
+The check of ``svl_interp`` (511,753 cells) gave no answer in two runs.
+The first was ended after 947 s by the memory limit, with the machine shared
+by other jobs. The second ran on the same routed netlist with 12 GB free at
+its start. Its largest process stayed below 4 GB, and it reached the wall
+budget of 1800 s. Both reported exit 2, which does not count as a pass. The
+routed netlist of ``svl_interp`` is therefore not proved equal to its RTL. A
+longer budget and a check of its sub-modules one at a time were not tried.
 
 To see that the check can fail, one AND2 cell of the routed ``svl_cpr_loop``
 netlist was replaced by an OR2 in a copy. The check reported the copy as not
@@ -360,8 +378,8 @@ by default, or ``synth``).
      - 1.9 GB
      - ``make sim-pilot_gate GATE_NETLIST=synth``
 
-Both ran on the synthesized netlists of ``make pnr-synth``, because these two
-units were not laid out.
+Both ran on the synthesized netlists of ``make pnr-synth``, before these two
+units were laid out. They have not been run on the routed netlists.
 
 Not run
 -------
@@ -377,19 +395,22 @@ Not run
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
   tests either.
-- Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_tloop``,
-  ``svl_eq``, ``svl_foe``, ``svl_cpr`` as a whole, ``svl_pilot``,
-  ``svl_demap`` and the top glue. The four largest units (``svl_cd``,
-  ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5 million cells) are
-  beyond this machine for layout. ``svl_interp`` with 444,862 cells, the
-  largest unit that was laid out, took 70 minutes on four cores with a peak
-  of 6.9 GB in detailed routing. ``svl_cd`` and ``svl_eq`` are five times
-  larger. The other units would fit but were not reached in the time at
-  hand.
+- Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_eq``,
+  ``svl_foe``, ``svl_cpr`` as a whole and the top glue. The four largest
+  units (``svl_cd``, ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5
+  million cells) are beyond this machine for layout. ``svl_interp`` with
+  444,862 cells, the largest unit that was laid out, took 70 minutes on four
+  cores with a peak of 6.9 GB in detailed routing. ``svl_cd`` and ``svl_eq``
+  are five times larger.
+- ``svl_foe`` (338,501 cells after synthesis for layout) would fit but was
+  not reached in the time at hand. Its netlist for layout was synthesized
+  (``make pnr-synth UNIT=svl_foe P=32``) and the layout was not started.
 
 Summary
 -------
 
 ``make pnr`` lays out the small build unit by unit. ``svl_cpr_loop``,
-``svl_interp``, ``svl_ebuf``, ``svl_regs`` and ``svl_mon`` are laid out at
-P = 32, and the other units are not laid out.
+``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
+``svl_demap`` and ``svl_tloop`` are laid out at P = 32, and every one of them
+meets the pass criteria. All but ``svl_interp`` are proved equal to their
+RTL. The other units are not laid out.
