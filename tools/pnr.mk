@@ -7,7 +7,7 @@ PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_CORES ?= 4
 
 # UNIT and P pick the block, as for synth-unit.
-PNR_UNITS ?= svl_cpr_loop svl_interp svl_ebuf svl_regs svl_mon
+PNR_UNITS ?= svl_cpr_loop svl_interp svl_ebuf svl_regs svl_mon svl_pilot svl_demap svl_tloop
 PNR_DIR = $(BUILD)/pnr/$(UNIT)_P$(P)
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(UNIT)/base
@@ -76,12 +76,16 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['synth/stages']
 budget_wall_s: $(PNR_EQUIV_WALL)
+budget_rss_gb: $(PNR_EQUIV_RSS)
 report_json: 'equiv.json'
 endef
 export pnr_equiv_job
 space := $(subst ,, )
 comma := ,
 PNR_EQUIV_WALL ?= 1800
+# The check stops by itself at this size, so it ends with no answer rather than
+# being killed while the machine is shared.
+PNR_EQUIV_RSS ?= 10
 
 pnr-equiv: pnr-ref
 	@mkdir -p $(PNR_DIR)/routed

@@ -145,10 +145,13 @@ its `svl_eq` filter, gradient and tap-update paths miss by 438, 291 and
 
 Layout (`make pnr`, `doc/layout.rst`) runs unit by unit at P = 32 under the
 OpenROAD flow scripts on ASAP7. `svl_cpr_loop`, `svl_interp` (with the NCO),
-`svl_ebuf` (with the write rotator), `svl_regs` and `svl_mon` are laid out
-with every net routed, no router DRC violation and positive setup and hold
-slack at WC and BC, and each routed netlist but `svl_interp`'s is proved
-equal to its RTL. The other units are not laid out, and the whole-design
+`svl_ebuf` (with the write rotator), `svl_regs`, `svl_mon`, `svl_pilot`,
+`svl_demap` and `svl_tloop` are laid out with every net routed, no router DRC
+violation and positive setup and hold slack at WC and BC, and each routed
+netlist but `svl_interp`'s is proved equal to its RTL. `svl_foe` was not laid
+out for lack of time, and `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` are too
+large for this machine, so the README's layout covers the units and
+sub-modules named here only. The whole-design
 netlist has not been simulated (it would need about 130 GB). The synthesized
 `svl_demap` and `svl_pilot` netlists pass their unit tests, and the routed
 `svl_regs`, `svl_mon` and synthesized `svl_demap` leave reset with every
