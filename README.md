@@ -150,8 +150,7 @@ OpenROAD flow scripts on ASAP7. `svl_cpr_loop`, `svl_interp` (with the NCO),
 violation and positive setup and hold slack at WC and BC, and each routed
 netlist but `svl_interp`'s is proved equal to its RTL. `svl_foe` was not laid
 out for lack of time, and `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` are too
-large for this machine, so the README's layout covers the units and
-sub-modules named here only. The whole-design
+large for this machine. The whole-design
 netlist has not been simulated (it would need about 130 GB). The synthesized
 `svl_demap` and `svl_pilot` netlists pass their unit tests, and the routed
 `svl_regs`, `svl_mon` and synthesized `svl_demap` leave reset with every
