@@ -217,9 +217,9 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 30 dB
      - 1 to 20
-     - 19 usable (decision SNR 21.75 to 22.33 dB, BER 2e-5 or less).
-       Seed 16 reaches 21.41 dB but shows a BER of 1.1e-3 from carrier
-       slips.
+     - 19 usable at the placeholder aid settings (decision SNR 21.75 to
+       22.33 dB, BER 2e-5 or less). Seed 16, which slipped there, is usable
+       at the aid's reset values (22.01 dB, BER 1.2e-5)
    * - ``sim-top_qam_seeds``
      - P = 32, RTL
      - 30 dB
@@ -229,9 +229,10 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 96, chain model
      - 30 dB
      - 1 to 5
-     - 5 of 5 usable (decision SNR 23.56 to 23.74 dB, BER 4e-6 or less),
-       DD-LMS from cycle 3,558, pilot lock found and lost one to three times
-       before it holds
+     - at the aid's reset values 4 of 5 usable (decision SNR 23.56 to
+       23.76 dB, BER 4e-6 or less), DD-LMS from cycle 3,558. Seed 3 finds
+       pilot lock at cycle 4,238 and loses it once, too late for the
+       measured window. At the placeholder settings 5 of 5 were usable
    * - ``startup-ber-qpsk``
      - P = 32, chain model
      - 11.4 dB
@@ -247,10 +248,11 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
        1.0e-3). Seed 4 never reaches pilot lock.
 
 Every run includes the CPR frequency aid and the timing acquisition time-out.
-The RTL runs and the two runs at the SNR of BER 1e-3 take the aid at its
-reset values. The model runs at 30 dB took it at AID_SHIFT 4, AID_THRESH 64
-and NOLOCK_BLOCKS 0, because the testbench's reset table still held those
-placeholders. With the carrier recovery model as it was before the frequency
+The RTL runs, the two runs at the SNR of BER 1e-3, seed 16 of
+``startup-16qam`` and the five seeds of ``startup-16qam96`` take the aid at
+its reset values. The other model runs at 30 dB took it at AID_SHIFT 4,
+AID_THRESH 64 and NOLOCK_BLOCKS 0, because the testbench's reset table still
+held those placeholders. With the carrier recovery model as it was before the frequency
 aid, and nothing else changed, seed 16 of ``startup-16qam`` is usable (BER
 7.9e-6), and so are all five seeds of ``startup-ber-qpsk`` (decision SNR
 10.17 to 10.98 dB, first lock by cycle 2,734) and of ``startup-ber-16qam``

@@ -36,6 +36,11 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
+- ``make startup-16qam96`` (long, chain model, 16QAM at 30 dB from the
+  bring-up writes, aid at its reset values). Seed 3 of 5 finds pilot lock only
+  at cycle 4,238 and loses it once, so it is not usable in the 5,000-cycle
+  run. The other four are usable, and all five were at the placeholder aid
+  settings. The RTL runs of these seeds at P = 96 were not made.
 - ``make startup-ber-qpsk`` and ``make startup-ber-16qam`` (long, chain
   model). From reset at the SNR of BER 1e-3, with the CPR aid at its reset
   values, seed 3 of QPSK (11.4 dB) locks only at cycle 3,016 of 4,000 and
