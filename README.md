@@ -103,6 +103,7 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
 | the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB) | every seed | `acq-sweep-16qam` |
 | the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
+| 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32); chain model at the aid's reset values 4 of 5 seeds usable at P = 96 | every seed | `sim-top_qam_seeds` (long), `startup-16qam96` |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
 | ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
