@@ -67,8 +67,11 @@ Verilator runs are `make test-verilator96`), `formal`, the coverage report and
 the mutants. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
-`tools/README.rst`. On an 8-core machine `.ci/run` took 1,390 s from a clean
-clone, with 370 test results passed and 8 known failures.
+`tools/README.rst`. On an 8-core machine, shared with other jobs for its
+first 15 minutes, `.ci/run` took 2,254 s from a clean clone, with 445 test
+results passed and 7 known failures. Its processes used 15,817 s of CPU time,
+so a 2-core machine would need over two hours. That run was not made, and CI
+must be cut down before it runs on such a machine (known issues).
 
 Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
 `make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make ber-sweep`,
@@ -133,7 +136,7 @@ Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, all tests | 99.3% of lines and 98.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, all tests but the large-build top tests | 99.3% of lines and 98.6% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
 | 30 deliberate RTL faults | 22 killed, 2 proved equivalent, 2 waived, 4 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
