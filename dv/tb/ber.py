@@ -92,24 +92,20 @@ def config_word(fields, structs):
     return pack_struct(structs["cfg_t"], mod=fields["mod"], **top)
 
 
-def register_outputs(s, cycles):
-    """Epoch, configuration, restart and coefficient writes per cycle.
+def programmed_outputs(p, cd_t2, ppm, before, after, cycles):
+    """Epoch, configuration, restart and coefficient writes per cycle, as the register block gives them.
 
     The CD set goes into bank 1 from cycle 0, one coefficient a cycle, and the commit that selects it
-    follows, then the relock, as the top-level tests program it.
+    follows, then the relock, as the top-level tests program it. before and after are the unit fields
+    on either side of the commit.
     """
     structs = pkg_structs()
-    n = 2 * s.p + 64
-    mod = 0 if s.mod == "qpsk" else 1
-    before = unit_fields(s, mod)
-    before["cd"] = dict(bypass=1, bank=0)
-    before["eq"] = dict(before["eq"], cma_x_updates=256, cma_xy_updates=256)
+    n = 2 * p + 64
     commit, relock = n + 8, n + 40
-    words = (config_word(before, structs), config_word(unit_fields(s, mod), structs))
-    cfgs = [config_from_word(words[0], structs), config_from_word(words[1], structs)]
+    cfgs = [config_from_word(config_word(fields, structs), structs) for fields in (before, after)]
     epoch = (np.arange(cycles) >= commit).astype(np.int64)
     restart = np.arange(cycles) == relock
-    coef = channel.cd_coefficients(s.cd_t2, s.p, ppm=s.ppm)
+    coef = channel.cd_coefficients(cd_t2, p, ppm=ppm)
     writes = {key: np.zeros(cycles, dtype=np.int64) for key in ("coef_we", "coef_bank", "coef_addr", "coef_re",
                                                                 "coef_im")}
     writes["coef_we"][:n] = 1
@@ -118,6 +114,15 @@ def register_outputs(s, cycles):
     writes["coef_re"][:n] = [c[0] for c in coef]
     writes["coef_im"][:n] = [c[1] for c in coef]
     return epoch, [cfgs[int(e)] for e in epoch], restart, writes
+
+
+def register_outputs(s, cycles):
+    """The register outputs of a sweep point: reset CD bypass and blind phases, then its own fields."""
+    mod = 0 if s.mod == "qpsk" else 1
+    before = unit_fields(s, mod)
+    before["cd"] = dict(bypass=1, bank=0)
+    before["eq"] = dict(before["eq"], cma_x_updates=256, cma_xy_updates=256)
+    return programmed_outputs(s.p, s.cd_t2, s.ppm, before, unit_fields(s, mod), cycles)
 
 
 # BIT ERRORS

@@ -5,9 +5,8 @@ from dataclasses import replace
 import numpy as np
 
 from chan import channel
-from model.chain import ChainModel, config_from_word
+from model.chain import ChainModel
 from tb import ber, check, regs
-from tb.bus import pkg_structs
 
 MOD_QPSK, MOD_16QAM = 0, 1
 MEASURE = 1000  # cycles at the end of a run that must be pilot locked and are measured
@@ -69,23 +68,7 @@ def register_outputs(p, cd_t2, ppm, fields, cycles):
     The CD set goes into bank 1 from cycle 0, one coefficient a cycle, then the commit with swap and
     the relock follow.
     """
-    structs = pkg_structs()
-    n = 2 * p + 64
-    before = reset_fields(p)
-    words = (ber.config_word(before, structs), ber.config_word(fields, structs))
-    cfgs = [config_from_word(word, structs) for word in words]
-    commit, relock = n + 8, n + 40
-    epoch = (np.arange(cycles) >= commit).astype(np.int64)
-    restart = np.arange(cycles) == relock
-    coef = channel.cd_coefficients(cd_t2, p, ppm=ppm)
-    writes = {key: np.zeros(cycles, dtype=np.int64) for key in ("coef_we", "coef_bank", "coef_addr", "coef_re",
-                                                                "coef_im")}
-    writes["coef_we"][:n] = 1
-    writes["coef_bank"][:n] = 1
-    writes["coef_addr"][:n] = np.arange(n)
-    writes["coef_re"][:n] = [c[0] for c in coef]
-    writes["coef_im"][:n] = [c[1] for c in coef]
-    return epoch, [cfgs[int(e)] for e in epoch], restart, writes
+    return ber.programmed_outputs(p, cd_t2, ppm, reset_fields(p), fields, cycles)
 
 
 # ONE START
