@@ -1,7 +1,7 @@
 import cocotb
 
 from test_timing import closed_loop, check_timing
-from timing_targets import JITTER_POINTS_HZ, PPM_POINTS, build_p, target_point
+from timing_targets import PPM_POINTS, build_p, grid_tests
 
 SYMBOLS = 200000
 SEEDS = 5
@@ -38,20 +38,4 @@ async def test_sweep_300ppm_fast_jitter(dut):
 
 
 # TARGET GRID
-def grid_test(ppm, fj, seed):
-    async def run(dut):
-        await target_point(dut, ppm, fj, [seed], SYMBOLS)
-
-    name = f"test_grid_{ppm}ppm_{int(fj // 1e3)}khz_seed{seed}"
-    run.__name__ = run.__qualname__ = name
-    return name, cocotb.test(run)
-
-
-for _ppm in PPM_POINTS:
-    for _fj in JITTER_POINTS_HZ:
-        for _seed in range(1, SEEDS + 1):
-            _name, _test = grid_test(_ppm, _fj, _seed)
-            globals()[_name] = _test
-
-# The loop variable would be collected as a second copy of the last test
-del _name, _test
+globals().update(grid_tests(PPM_POINTS, SEEDS, SYMBOLS))

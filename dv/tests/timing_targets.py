@@ -1,3 +1,4 @@
+import cocotb
 import numpy as np
 
 from test_timing import build_p, check_timing, closed_loop, timing_report
@@ -42,3 +43,18 @@ async def target_point(dut, ppm, fj, seeds, symbols):
                       max(r["rms_ui"] for r in locked), sum(r["lost_or_repeated"] for r in locked), len(rows))
     assert not failures, "; ".join(failures)
     return rows
+
+
+def grid_tests(ppm_points, seeds, symbols):
+    """One test per rate, jitter frequency and seed of the target grid, by name."""
+    tests = {}
+    for ppm in ppm_points:
+        for fj in JITTER_POINTS_HZ:
+            for seed in range(1, seeds + 1):
+                async def run(dut, ppm=ppm, fj=fj, seed=seed):
+                    await target_point(dut, ppm, fj, [seed], symbols)
+
+                name = f"test_grid_{ppm}ppm_{int(fj // 1e3)}khz_seed{seed}"
+                run.__name__ = run.__qualname__ = name
+                tests[name] = cocotb.test(run)
+    return tests
