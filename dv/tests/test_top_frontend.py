@@ -7,6 +7,7 @@ from chan import channel
 from model.fe import fractional_taps
 from tb import regs
 from tb.bus import unpack_cplx
+from tb.monitor import snr_code
 from tb.scenario import TopSettings, bring_up, channel_config, check_qpsk_stream, measure_latency, top_p
 from tb.top_env import pack_lane_blocks, LANES
 from test_top_reset import relock_to_data
@@ -25,19 +26,6 @@ SNR_WINDOW = 64  # pilot-unit blocks before the snapshot over which R is fitted
 SYM_W = 12
 OFFSET_BOUND = 0.003  # cycles per symbol
 PPM_BOUND = 10.0
-
-
-def log_code(v):
-    """L(v) of the monitor: 256 times log2(v) from the leading one and a five-bit mantissa table."""
-    v = max(int(v), 1)
-    e = v.bit_length() - 1
-    m = ((v << 5) >> e) & 31
-    return 256 * e + int(np.floor(256 * np.log2(1 + m / 32) + 0.5))
-
-
-def snr_code(signal, noise):
-    d = log_code(signal) - log_code(noise)
-    return min(max((3082 * d + 32768) // 65536, 0), 255)
 
 
 def halves(word):
