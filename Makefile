@@ -25,11 +25,13 @@ include tools/pnr.mk
 .PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
 all: lint test elab
 
-# The large-build top takes about 20 minutes to compile in Verilator, so the
-# large-build top tests run on the simulator of record alone in CI and
-# test-verilator96 runs them in Verilator. Coverage comes from the other runs.
-VERILATOR_LONG := $(foreach t,$(TESTS),$(if $(and $(filter svl_top,$($(t)_TOP)),$(filter P=96,$($(t)_PARAMS))),$(t)))
-VERILATOR_TESTS := $(filter-out $(VERILATOR_LONG),$(TESTS))
+# Every test runs on the simulator of record. Line and branch coverage comes
+# from the Verilator runs of COV_TESTS alone, small-build tests picked so that
+# together they reach every line and branch arm that the Verilator runs of all
+# tests reach at P = 32. The cover points are read from the runs on both
+# simulators. test-verilator runs every test on Verilator, outside CI.
+COV_TESTS := regs_strobe regs top_diff top_rinit top_reset top_noise_start \
+  cd cordic_rotate cpr cpr_aid cpr_qam cpr_float demap eq fe pilot pilot_sync timing tlock
 
 # The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
 # all pass, then one closing count of all test results.
@@ -38,7 +40,7 @@ ci:
 	  status=$$?; \
 	  $(MAKE) coverage-report || status=1; \
 	  $(PYTHON) dv/check_results.py --summary $(TESTS:%=$(BUILD)/sim/%/results.xml) \
-	    $(VERILATOR_TESTS:%=$(BUILD)/verilator/%/results.xml); \
+	    $(COV_TESTS:%=$(BUILD)/verilator/%/results.xml); \
 	  exit $$status
 
 # LINT
@@ -57,7 +59,9 @@ lint-slang-%:
 	@echo "slang P=$*: clean"
 
 # TEST
-# Tests with the same top and parameters share one Verilator build.
+# Tests with the same top and parameters share one Verilator build. The top's
+# model is compiled without C++ optimization: that takes a sixth of the CPU time
+# of -Os, and its few coverage runs take five times longer, which is far less.
 vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
 
 define verilator_build
@@ -65,7 +69,7 @@ $(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
 	@mkdir -p $$(@D)
 	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
-	  > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
 	@touch $$@
 endef
 
@@ -86,10 +90,10 @@ $(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 test-%: sim-% sim-verilator-%
 	@true
 
-test: $(VERILATOR_TESTS:%=test-%) $(VERILATOR_LONG:%=sim-%)
+test: $(TESTS:%=sim-%) $(COV_TESTS:%=sim-verilator-%)
 
-.PHONY: test-verilator96
-test-verilator96: $(VERILATOR_LONG:%=sim-verilator-%)
+.PHONY: test-verilator
+test-verilator: $(TESTS:%=sim-verilator-%)
 
 # MUTANTS
 # Each row of dv/mutants/table.tsv is applied to a copy of the RTL and must be

@@ -17,6 +17,7 @@ def main():
     parser.add_argument("--filelist")
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--cxx-opt", help="C++ optimization level of the model, e.g. 0")
     parser.add_argument("--module")
     parser.add_argument("--testdir")
     parser.add_argument("--seed", default="1")
@@ -28,6 +29,13 @@ def main():
         # Verilator splits the model into one compile group per core, and the runner would
         # otherwise compile only four of them at a time.
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = multiprocessing.cpu_count()
+        if args.cxx_opt is not None:
+            # The runner calls make on Verilator's own makefile, whose OPT_* settings
+            # only a command-line variable overrides.
+            level = f"-O{args.cxx_opt}"
+            os.environ["MAKEFLAGS"] = " ".join(
+                filter(None, [os.environ.get("MAKEFLAGS", ""),
+                              f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}"]))
         params = dict(p.split("=", 1) for p in args.param)
         build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
                       "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",

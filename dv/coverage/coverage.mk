@@ -1,6 +1,5 @@
 # COVERAGE
 
-COV_TESTS ?= $(VERILATOR_TESTS)
 COV_MIN ?= 90
 
 # The regular Verilator test builds carry line and branch coverage, so every
@@ -20,4 +19,4 @@ coverage-report:
 	$(PYTHON) dv/coverage/report.py --lines $(COV_DIR)/line.info --branches $(COV_DIR)/branch.info \
 	  --exclude dv/coverage/exclusions.txt --min $(COV_MIN) \
 	  --results $(COV_TESTS:%=$(COV_DIR)/%/results.xml) \
-	  --cover-points $(wildcard $(COV_TESTS:%=$(COV_DIR)/%/coverage_*.xml)) --out $(COV_DIR)/report.txt
+	  --cover-points $(wildcard $(COV_TESTS:%=$(COV_DIR)/%/coverage_*.xml) $(TESTS:%=$(BUILD)/sim/%/coverage_*.xml)) --out $(COV_DIR)/report.txt
