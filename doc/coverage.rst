@@ -2,15 +2,24 @@ Coverage
 ========
 
 We measure line and branch coverage of the RTL on Verilator, running the same
-cocotb testbenches as the simulator of record. Each test registered in
-``dv/tests/*.mk`` is built with coverage counters by
-``dv/run_verilator.py --coverage`` and leaves a ``coverage.dat`` in its test
-folder. ``verilator_coverage`` merges the data of all tests and writes two lcov
-files, one holding only line points and one holding only branch points.
-``dv/coverage/report.py`` reads them, removes the excluded lines and prints the
-rates per unit. The cover points of the top-level tests come from
-cocotb-coverage, through the ``coverage_<test>.xml`` files beside each results
-file.
+cocotb testbenches as the simulator of record. A test built for Verilator gets
+coverage counters from ``dv/run_verilator.py --coverage`` and leaves a
+``coverage.dat`` in its test folder. ``verilator_coverage`` merges the data
+and writes two lcov files, one holding only line points and one holding only
+branch points. ``dv/coverage/report.py`` reads them, removes the excluded lines
+and prints the rates per unit. The cover points come from cocotb-coverage,
+through the ``coverage_<test>.xml`` files beside each results file, and are
+read from the runs on both simulators.
+
+In CI only the tests in ``COV_TESTS`` (set in the ``Makefile``) run on
+Verilator. They are small-build tests, picked from the coverage data of a run
+of every test on Verilator so that together they reach every line and branch
+arm that the small-build runs of all tests reached. On the data of one run of
+every test, ``make coverage-report`` gave 98.9% of lines and 97.9% of branch
+arms for the set, against 99.3% and 98.6% for all tests. The difference is the code that only the large-build runs
+reach. ``make test-verilator`` runs every test in ``TESTS`` on Verilator,
+outside CI. The top's model is compiled without C++ optimization (see the
+``Makefile``).
 
 Running it
 ----------
@@ -21,11 +30,8 @@ Running it
    make coverage BUILD=build_c1 COV_TESTS="fe demap pilot"
    make coverage-report BUILD=build_c1 COV_TESTS="fe demap pilot"
 
-The first line runs every test in ``TESTS`` that runs on Verilator in CI,
-both builds included. The large-build top tests (``top96``, ``top_offset96``,
-``top_pn_burst96``, ``top_qam96_short`` and ``top_slip_reach96``) run on the
-simulator of record alone in CI, so they add no coverage data. The second
-line runs a subset. The third merges existing data again without running
+The first line runs the tests of ``COV_TESTS`` on Verilator and reports. The
+second line runs a subset. The third merges existing data again without running
 anything, for example after an edit to the exclusion list. The coverage data
 stays in the Verilator test folders under ``$(BUILD)/verilator``, and the
 report is also written to ``$(BUILD)/verilator/report.txt`` with every missed

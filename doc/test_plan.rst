@@ -8,13 +8,10 @@ expected value comes from a Python model written from the specification, from
 numpy, or from the transmitted data of the channel model. The RTL is never the
 reference.
 
-Every test in ``TESTS`` runs in CI (``make test``) on both simulators, with
-one exception. The large-build top tests (``top96``, ``top_offset96``,
-``top_pn_burst96``, ``top_qam96_short`` and ``top_slip_reach96``) run on the
-simulator of record alone, because the large-build top model takes about 20
-minutes to compile in Verilator. ``make test-verilator96`` runs them on
-Verilator. Their runs add no coverage data, which comes from the other tests.
-Tests in ``LONG_TESTS`` run only by name. A known failure in
+Every test in ``TESTS`` runs in CI (``make test``) on the simulator of
+record. The tests in ``COV_TESTS`` also run on Verilator in CI for line and
+branch coverage (``doc/coverage.rst``), and ``make test-verilator`` runs every
+test on Verilator. Tests in ``LONG_TESTS`` run only by name. A known failure in
 ``dv/known_failures.txt`` that holds for one make test alone carries that
 name after ``@`` (``@tlock96`` for ``tlock`` at P = 96).
 
