@@ -21,64 +21,89 @@ module svl_eq_grad
   localparam int STAGES = 3;
   localparam int SLICE = EQ_TAPS;  // window samples seen by one symbol
 
-  function automatic logic [GPROD_W-1:0] mul_re(sym_t e, smp8_t x);
-    logic signed [GPROD_W-1:0] full;
-    full = $signed(e.re) * $signed(x.re) + $signed(e.im) * $signed(x.im);
-    return full;
-  endfunction
+  localparam int TERMS = 2 * EP4;  // two real products per symbol and part
 
-  function automatic logic [GPROD_W-1:0] mul_im(sym_t e, smp8_t x);
+  // Each part of e * conj(x) is two real products, re = e.re*x.re + e.im*x.im and
+  // im = e.im*x.re - e.re*x.im. The products are registered on their own and the adder
+  // trees take their sums, with -e.re prepared in the error register.
+  typedef struct packed {
+    logic signed [SYM_W:0] neg_re;
+    logic signed [SYM_W:0] re;
+    logic signed [SYM_W:0] im;
+  } err_t;
+
+  function automatic logic [GPROD_W-1:0] mul(logic signed [SYM_W:0] e, logic signed [7:0] x);
     logic signed [GPROD_W-1:0] full;
-    full = $signed(e.im) * $signed(x.re) - $signed(e.re) * $signed(x.im);
+    full = e * x;
     return full;
   endfunction
 
   // SAMPLE SELECTION
   // Symbol 4i+c reads window elements 8i+2c to 8i+2c+14, and tap t takes element 8i+2c+14-t.
-  smp8_t [EP4-1:0][SLICE-1:0] slice_a_q;
-  smp8_t [EP4-1:0][SLICE-1:0] slice_b_q;
-  sym_t  [EP4-1:0]            err_q;
+  (* keep *) smp8_t [1:0][EP4-1:0][SLICE-1:0] slice_a_q;  // one copy per part of the product
+  (* keep *) smp8_t [1:0][EP4-1:0][SLICE-1:0] slice_b_q;
+  (* keep *) err_t [EP4-1:0] err_a_q;  // one copy per filter
+  (* keep *) err_t [EP4-1:0] err_b_q;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < EP4; i++) begin
       for (int t = 0; t < SLICE; t++) begin
         case (phase_i)
           2'd0: begin
-            slice_a_q[i][t] <= a_i[8*i+14-t];
-            slice_b_q[i][t] <= b_i[8*i+14-t];
+            slice_a_q[0][i][t] <= a_i[8*i+14-t];
+            slice_a_q[1][i][t] <= a_i[8*i+14-t];
+            slice_b_q[0][i][t] <= b_i[8*i+14-t];
+            slice_b_q[1][i][t] <= b_i[8*i+14-t];
           end
           2'd1: begin
-            slice_a_q[i][t] <= a_i[8*i+16-t];
-            slice_b_q[i][t] <= b_i[8*i+16-t];
+            slice_a_q[0][i][t] <= a_i[8*i+16-t];
+            slice_a_q[1][i][t] <= a_i[8*i+16-t];
+            slice_b_q[0][i][t] <= b_i[8*i+16-t];
+            slice_b_q[1][i][t] <= b_i[8*i+16-t];
           end
           2'd2: begin
-            slice_a_q[i][t] <= a_i[8*i+18-t];
-            slice_b_q[i][t] <= b_i[8*i+18-t];
+            slice_a_q[0][i][t] <= a_i[8*i+18-t];
+            slice_a_q[1][i][t] <= a_i[8*i+18-t];
+            slice_b_q[0][i][t] <= b_i[8*i+18-t];
+            slice_b_q[1][i][t] <= b_i[8*i+18-t];
           end
           default: begin
-            slice_a_q[i][t] <= a_i[8*i+20-t];
-            slice_b_q[i][t] <= b_i[8*i+20-t];
+            slice_a_q[0][i][t] <= a_i[8*i+20-t];
+            slice_a_q[1][i][t] <= a_i[8*i+20-t];
+            slice_b_q[0][i][t] <= b_i[8*i+20-t];
+            slice_b_q[1][i][t] <= b_i[8*i+20-t];
           end
         endcase
       end
     end
-    err_q <= err_i;
+    for (int i = 0; i < EP4; i++) begin
+      err_a_q[i].neg_re <= -(SYM_W + 1)'(err_i[i].re);
+      err_a_q[i].re     <= (SYM_W + 1)'(err_i[i].re);
+      err_a_q[i].im     <= (SYM_W + 1)'(err_i[i].im);
+      err_b_q[i].neg_re <= -(SYM_W + 1)'(err_i[i].re);
+      err_b_q[i].re     <= (SYM_W + 1)'(err_i[i].re);
+      err_b_q[i].im     <= (SYM_W + 1)'(err_i[i].im);
+    end
   end
 
   // PRODUCTS
-  // Tap-major so that each tap's P/4 terms sit together for the tree.
-  logic [EQ_TAPS-1:0][EP4-1:0][GPROD_W-1:0] prod_a_re_q;
-  logic [EQ_TAPS-1:0][EP4-1:0][GPROD_W-1:0] prod_a_im_q;
-  logic [EQ_TAPS-1:0][EP4-1:0][GPROD_W-1:0] prod_b_re_q;
-  logic [EQ_TAPS-1:0][EP4-1:0][GPROD_W-1:0] prod_b_im_q;
+  // Tap-major so that each tap's terms sit together for the tree.
+  logic [EQ_TAPS-1:0][TERMS-1:0][GPROD_W-1:0] prod_a_re_q;
+  logic [EQ_TAPS-1:0][TERMS-1:0][GPROD_W-1:0] prod_a_im_q;
+  logic [EQ_TAPS-1:0][TERMS-1:0][GPROD_W-1:0] prod_b_re_q;
+  logic [EQ_TAPS-1:0][TERMS-1:0][GPROD_W-1:0] prod_b_im_q;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < EQ_TAPS; t++) begin
       for (int i = 0; i < EP4; i++) begin
-        prod_a_re_q[t][i] <= mul_re(err_q[i], slice_a_q[i][t]);
-        prod_a_im_q[t][i] <= mul_im(err_q[i], slice_a_q[i][t]);
-        prod_b_re_q[t][i] <= mul_re(err_q[i], slice_b_q[i][t]);
-        prod_b_im_q[t][i] <= mul_im(err_q[i], slice_b_q[i][t]);
+        prod_a_re_q[t][2*i]   <= mul(err_a_q[i].re, slice_a_q[0][i][t].re);
+        prod_a_re_q[t][2*i+1] <= mul(err_a_q[i].im, slice_a_q[0][i][t].im);
+        prod_a_im_q[t][2*i]   <= mul(err_a_q[i].im, slice_a_q[1][i][t].re);
+        prod_a_im_q[t][2*i+1] <= mul(err_a_q[i].neg_re, slice_a_q[1][i][t].im);
+        prod_b_re_q[t][2*i]   <= mul(err_b_q[i].re, slice_b_q[0][i][t].re);
+        prod_b_re_q[t][2*i+1] <= mul(err_b_q[i].im, slice_b_q[0][i][t].im);
+        prod_b_im_q[t][2*i]   <= mul(err_b_q[i].im, slice_b_q[1][i][t].re);
+        prod_b_im_q[t][2*i+1] <= mul(err_b_q[i].neg_re, slice_b_q[1][i][t].im);
       end
     end
   end
@@ -86,7 +111,7 @@ module svl_eq_grad
   // ADDER TREES
   for (genvar t = 0; t < EQ_TAPS; t++) begin : g_tap
     svl_sum_tree #(
-        .N     (EP4),
+        .N     (TERMS),
         .IN_W  (GPROD_W),
         .OUT_W (GRAD_W),
         .STAGES(STAGES)
@@ -98,7 +123,7 @@ module svl_eq_grad
     );
 
     svl_sum_tree #(
-        .N     (EP4),
+        .N     (TERMS),
         .IN_W  (GPROD_W),
         .OUT_W (GRAD_W),
         .STAGES(STAGES)
@@ -110,7 +135,7 @@ module svl_eq_grad
     );
 
     svl_sum_tree #(
-        .N     (EP4),
+        .N     (TERMS),
         .IN_W  (GPROD_W),
         .OUT_W (GRAD_W),
         .STAGES(STAGES)
@@ -122,7 +147,7 @@ module svl_eq_grad
     );
 
     svl_sum_tree #(
-        .N     (EP4),
+        .N     (TERMS),
         .IN_W  (GPROD_W),
         .OUT_W (GRAD_W),
         .STAGES(STAGES)
@@ -134,6 +159,6 @@ module svl_eq_grad
     );
   end
 
-  `SVL_ASSERT_INIT(a_tree_depth, EP4 <= 4 ** STAGES)
+  `SVL_ASSERT_INIT(a_tree_depth, TERMS <= 4 ** STAGES)
 
 endmodule
