@@ -29,7 +29,7 @@ module svl_eq_adapt
   localparam int COUNT_W = 16;
   localparam int SHIFT_W = 5;
   localparam int WIDE_W = GRAD_W + 5;  // room for a rounding constant of 2^30
-  localparam int SUM_W = GRAD_W + 1;
+  localparam int SUM_W = TAP_W + 3;  // a step of more than SUM_W - 1 bits saturates any tap
   localparam int RUN_W = 8;
   localparam int DISP_SUM_W = DISP_W + 2;
   localparam int CORR_SUM_W = CORR_W + 2;
@@ -47,10 +47,12 @@ module svl_eq_adapt
 
   function automatic logic [TAP_W-1:0] add_sat(logic [TAP_W-1:0] tap, logic [GRAD_W-1:0] step);
     logic signed [SUM_W-1:0] sum;
-    sum = SUM_W'($signed(tap)) + SUM_W'($signed(step));
-    if (sum > SUM_W'((1 << (TAP_W - 1)) - 1)) begin
+    logic far;
+    far = step[GRAD_W-1:SUM_W-2] != {(GRAD_W - SUM_W + 2) {step[GRAD_W-1]}};
+    sum = SUM_W'($signed(tap)) + SUM_W'($signed(step[SUM_W-2:0]));
+    if (far ? !step[GRAD_W-1] : sum > SUM_W'((1 << (TAP_W - 1)) - 1)) begin
       return {1'b0, {(TAP_W - 1) {1'b1}}};
-    end else if (sum < -SUM_W'(1 << (TAP_W - 1))) begin
+    end else if (far || sum < -SUM_W'(1 << (TAP_W - 1))) begin
       return {1'b1, {(TAP_W - 1) {1'b0}}};
     end
     return sum[TAP_W-1:0];
@@ -305,23 +307,21 @@ module svl_eq_adapt
   end
 
   // NEW TAP SET
-  // A parked set is the base of the next one. It can only still be parked here when
-  // the input stalls for longer than the EB ever does.
+  // A parked set is the base of the next one, registered a cycle ahead (base_q). It can
+  // only still be parked here when the input stalls for longer than the EB ever does.
   tap_bank_t tap_q;
   tap_bank_t pend_tap_q;
   logic      pend_q;
-  tap_bank_t tap_base;
+  tap_bank_t base_q;
   tap_bank_t tap_new;
 
-  assign tap_base = pend_q ? pend_tap_q : tap_q;
-
   always_comb begin
-    tap_new = tap_base;
+    tap_new = base_q;
     for (int f = 0; f < FILTERS; f++) begin
       if (from2_q != PH_CMA_X || f == F_XX || f == F_XY) begin
         for (int t = 0; t < EQ_TAPS; t++) begin
-          tap_new[f][t].re = add_sat(tap_base[f][t].re, step_q[f][t].re);
-          tap_new[f][t].im = add_sat(tap_base[f][t].im, step_q[f][t].im);
+          tap_new[f][t].re = add_sat(base_q[f][t].re, step_q[f][t].re);
+          tap_new[f][t].im = add_sat(base_q[f][t].im, step_q[f][t].im);
         end
       end
     end
@@ -425,6 +425,11 @@ module svl_eq_adapt
     end
   end
 
+  // TAP BASE
+  always_ff @(posedge clk_i) begin
+    base_q <= pend_q ? pend_tap_q : tap_q;
+  end
+
   assign in_seq_o = seq_q;
   assign tap_o = tap_q;
   assign phase_o = phase_q;
@@ -445,6 +450,7 @@ module svl_eq_adapt
               clk_i, rst_ni)
   `SVL_ASSERT(a_window_spacing, !(step1_q && full), clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_lead_fits, LEAD < (1 << SEQ_W))
+  `SVL_ASSERT(a_base_held, !step2_q || base_q == (pend_q ? pend_tap_q : tap_q), clk_i, rst_ni)
   `SVL_ASSERT(a_target_ahead, !step2_q || SEQ_W'(target2_q - seq_q) < SEQ_W'(LEAD), clk_i, rst_ni)
 
 endmodule
