@@ -48,15 +48,26 @@ plan_field = $(shell awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)" {print $$$(1)}
 synth-part:
 	@test -n "$(call plan_field,3)" || (echo "synth-part: no row $(RUN) for P=$(P) in $(SYNTH_PLAN)"; exit 2)
 	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)),$(if $(findstring .,$(RUN)),$(SYNTH_PART_SDC)))
+	@awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)"' $(SYNTH_PLAN) > $(BUILD)/synth/P$(P)/$(RUN)/row.tsv
 
-# The whole design, bottom-up: every row of the plan whose summary is missing or
-# older than the RTL runs, one at a time, then the table of units and total.
+# The whole design, bottom-up: every row of the plan that changed since its run, or
+# whose summary is missing or older than its sources, runs, one at a time, then the
+# table of units and total. The sources of a row are the folder of its module, the
+# shared sources and the constraints; the glue depends on every source. The units named in
+# SYNTH_ELSEWHERE are synthesized in another build and left out of this one.
+SYNTH_ELSEWHERE ?=
 synth:
 	@for run in $$(awk -F'\t' '$$1 == "$(P)" {print $$2}' $(SYNTH_PLAN)); do \
+	  case " $(SYNTH_ELSEWHERE) " in *" $${run%%.*} "*) continue;; esac; \
+	  module=$$(awk -F'\t' -v run=$$run '$$1 == "$(P)" && $$2 == run {print $$3}' $(SYNTH_PLAN)); \
+	  if [ "$$module" = "$(TOP)" ]; then sources=rtl; \
+	  else sources="rtl/svl_pkg.sv rtl/common $$(dirname $$(grep -rlE "^module $$module\b" rtl))"; fi; \
 	  summary=$(BUILD)/synth/P$(P)/$$run/summary.txt; \
-	  if [ ! -f $$summary ] || [ -n "$$(find rtl $(SYNTH_SDC) $(SYNTH_PART_SDC) $(SYNTH_PLAN) -newer $$summary -type f -print -quit)" ]; then \
+	  row=$$(awk -F'\t' -v run=$$run '$$1 == "$(P)" && $$2 == run' $(SYNTH_PLAN)); \
+	  if [ ! -f $$summary ] || [ "$$row" != "$$(cat $(BUILD)/synth/P$(P)/$$run/row.tsv 2>/dev/null)" ] || \
+	     [ -n "$$(find $$sources $(SYNTH_SDC) $(SYNTH_PART_SDC) -newer $$summary -type f -print -quit)" ]; then \
 	    $(MAKE) --no-print-directory synth-part P=$(P) RUN=$$run || exit 1; \
 	  fi; \
 	done
-	$(PYTHON) syn/synth_table.py --plan $(SYNTH_PLAN) --runs $(BUILD)/synth/P$(P) --build $(P)
-
+	$(PYTHON) syn/synth_table.py --plan $(SYNTH_PLAN) --runs $(BUILD)/synth/P$(P) --build $(P) \
+	  $(if $(SYNTH_ELSEWHERE),--elsewhere $(SYNTH_ELSEWHERE))
