@@ -41,12 +41,17 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--elsewhere", nargs="*", default=[],
+                        help="units synthesized in another build, left out of the total")
     args = parser.parse_args()
 
     units = {}
     for row in plan_rows(args.plan, args.build):
         unit = row["run"].split(".")[0]
         units.setdefault(unit, []).append(row)
+    unknown = sorted(set(args.elsewhere) - set(units))
+    if unknown:
+        parser.error(f"no unit {' '.join(unknown)} in the plan for P = {args.build}")
 
     header = f"{'unit':<11} {'form':<14} {'cells':>10} {'registers':>9} {'macros':>6} " \
              f"{'area um2':>11} {'report':>8} {'estimate':>8}  worst path"
@@ -56,6 +61,10 @@ def main():
     worst = None
     missing = []
     for unit, rows in units.items():
+        form = "whole" if len(rows) == 1 else f"{len(rows) - 1} sub-modules"
+        if unit in args.elsewhere:
+            print(f"{unit:<11} {form:<14} run elsewhere, not in the total")
+            continue
         sums = dict(cells=0, registers=0, macros=0, area=0.0)
         unit_worst = None
         absent = []
@@ -70,7 +79,6 @@ def main():
             if slack is not None and (unit_worst is None or slack < unit_worst[0]):
                 path = f"{row['run']}: {pin_name(result['startpoint'])} -> {pin_name(result['endpoint'])}"
                 unit_worst = (slack, result["estimate_slack"], path)
-        form = "whole" if len(rows) == 1 else f"{len(rows) - 1} sub-modules"
         if absent:
             missing += absent
             print(f"{unit:<11} {form:<14} not run: {' '.join(absent)}")
@@ -82,7 +90,9 @@ def main():
         report, estimate, path = unit_worst if unit_worst else (None, None, "no timed path")
         print(f"{unit:<11} {form:<14} {sums['cells']:>10,} {sums['registers']:>9,} {sums['macros']:>6} "
               f"{sums['area']:>11,.1f} {report:>8.1f} {estimate if estimate is not None else 0:>8.1f}  {path}")
-    label = "total" if not missing else "partial"
+    if args.elsewhere:
+        print(f"the total leaves out: {' '.join(args.elsewhere)}")
+    label = "partial" if missing else "total"
     print(f"{label:<11} {'':<14} {total['cells']:>10,} {total['registers']:>9,} {total['macros']:>6} "
           f"{total['area']:>11,.1f} {worst[0] if worst else 0:>8.1f}")
     if missing:
