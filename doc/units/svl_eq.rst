@@ -405,12 +405,13 @@ Register k of the filter pipeline holds block t in cycle t + k:
    * - R1
      - window, sideband (the delay line is written from it)
    * - R2
-     - pre-added samples and tap sums, taps of the block
+     - window and taps of the block, sample sums ``xr + xi``
    * - R3
-     - shared partial products ``xr * (hr + hi)``, taps and pre-added samples
-       of the block
+     - shared partial products ``k = hr * (xr + xi) + 128``, tap sums
+       ``hr + hi`` and ``hi - hr``, samples of the block
    * - R4
-     - rounded complex products
+     - rounded complex products ``k - xi * (hr + hi)`` and
+       ``k + xr * (hi - hr)``
    * - R5, R6
      - adder tree, two levels per stage
    * - R7
@@ -418,14 +419,20 @@ Register k of the filter pipeline holds block t in cycle t + k:
    * - R8 to R10
      - delay to the output port
 
+Each output is filtered in lane groups of 16 symbols, and every group holds
+its own copy of the window slice and taps it reads. R2 and R3 hold a copy of
+the sample sum and of the sample for every product.
+
 The block statistics (dispersion and correlation) are formed from R7 and join
 the block's tag before its error returns.
 
 The gradient pipeline holds the error block of cycle E in: E + 1 error and
-delay-line word, E + 2 selected samples, E + 3 products, E + 4 to E + 6 adder
+delay-line word, E + 2 selected samples, E + 3 real products (``e.re * x.re``,
+``e.im * x.im``, ``e.im * x.re`` and ``-e.re * x.im``), E + 4 to E + 6 adder
 tree, E + 7 window sum, E + 8 rounded step. The sequence is decided in cycle
-E + 6. The new tap set is formed in cycle E + 8 and is either loaded into the
-filters at the end of that cycle or waits for its block.
+E + 6. The new tap set is formed in cycle E + 8 from the base registered in
+E + 7, and is either loaded into the filters at the end of that cycle or waits
+for its block.
 
 Configuration
 -------------

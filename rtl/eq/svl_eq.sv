@@ -38,6 +38,9 @@ module svl_eq
   // The word of a block is written one cycle after it arrives and read DL_DELAY - 1 cycles later.
   localparam int DL_READ_AHEAD = DL_DEPTH - (DL_DELAY - 1);
   localparam int FIR_LAT = 7;  // input port to filter output register
+  localparam int FIR_SYMS = 16;  // symbols of one filter lane group
+  localparam int FIR_GROUPS = P / FIR_SYMS;
+  localparam int FIR_WIN = 2 * FIR_SYMS + HIST;
   localparam int OUT_PIPE = LAT_EQ - FIR_LAT;
   localparam int SIDE_PIPE = LAT_EQ - 2;
   localparam int CTL_PIPE = 5;  // delay-line read-out to accumulation
@@ -115,27 +118,31 @@ module svl_eq
   sym_t      [P-1:0] fir_x;
   sym_t      [P-1:0] fir_y;
 
-  svl_eq_fir #(
-      .P(P)
-  ) u_fir_x (
-      .clk_i  (clk_i),
-      .a_i    (win_x_q),
-      .b_i    (win_y_q),
-      .tap_a_i(tap[F_XX]),
-      .tap_b_i(tap[F_XY]),
-      .y_o    (fir_x)
-  );
+  // Each butterfly output is filtered in lane groups of FIR_SYMS symbols. A group reads
+  // its own slice of the window, 2 * FIR_SYMS + HIST samples wide.
+  for (genvar g = 0; g < FIR_GROUPS; g++) begin : g_fir
+    svl_eq_fir #(
+        .SYMS(FIR_SYMS)
+    ) u_fir_x (
+        .clk_i  (clk_i),
+        .a_i    (win_x_q[2*FIR_SYMS*g+:FIR_WIN]),
+        .b_i    (win_y_q[2*FIR_SYMS*g+:FIR_WIN]),
+        .tap_a_i(tap[F_XX]),
+        .tap_b_i(tap[F_XY]),
+        .y_o    (fir_x[FIR_SYMS*g+:FIR_SYMS])
+    );
 
-  svl_eq_fir #(
-      .P(P)
-  ) u_fir_y (
-      .clk_i  (clk_i),
-      .a_i    (win_x_q),
-      .b_i    (win_y_q),
-      .tap_a_i(tap[F_YX]),
-      .tap_b_i(tap[F_YY]),
-      .y_o    (fir_y)
-  );
+    svl_eq_fir #(
+        .SYMS(FIR_SYMS)
+    ) u_fir_y (
+        .clk_i  (clk_i),
+        .a_i    (win_x_q[2*FIR_SYMS*g+:FIR_WIN]),
+        .b_i    (win_y_q[2*FIR_SYMS*g+:FIR_WIN]),
+        .tap_a_i(tap[F_YX]),
+        .tap_b_i(tap[F_YY]),
+        .y_o    (fir_y[FIR_SYMS*g+:FIR_SYMS])
+    );
+  end
 
   svl_pipe #(
       .WIDTH(2 * P * $bits(sym_t)),
@@ -387,6 +394,7 @@ module svl_eq
   end
 
   `SVL_ASSERT_INIT(a_delay_fits, DL_DELAY - 1 < DL_DEPTH && P % 4 == 0)
+  `SVL_ASSERT_INIT(a_fir_groups, P % FIR_SYMS == 0)
   `SVL_ASSERT(a_err_valid_pairs,
               !live_q[DL_TAG_DEPTH-1] || err_side_q.valid == tag_q[DL_TAG_DEPTH-1].valid, clk_i,
               rst_ni)
