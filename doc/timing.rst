@@ -153,9 +153,14 @@ Three changes close ``svl_eq`` at P = 32 without a change of ``LAT_EQ``.
 The address copies alone gave -132 ps (``make synth-unit UNIT=svl_eq P=32``),
 on the filter product from a window register that fed the multipliers of both
 filters. The filter stage and the separate window copies add 63,813 registers
-at P = 32. The result of the final form is in the table below. Its worst path
-is the tap update of the adaptation, which was not among the 20 worst ends
-before.
+at P = 32. That form met the clock with 81 ps to spare, on the tap update of
+the adaptation (``u_adapt.pend_q`` to ``u_adapt.tap_q[1050]``, ``8a68995``).
+
+The changes made for the large build (see Equalizer at P = 96) hold at P = 32
+too, where the filters run in two lane groups per output. The unit now meets
+the clock with 203 ps to spare, on a tap register into the second product of
+a filter, and has 2,992,777 cells (343,212 registers) against 2,542,838
+(248,456) before. The run took 9.9 GB.
 
 Reading the slack
 -----------------
@@ -270,7 +275,14 @@ sub-modules: each unique sub-module is synthesized once with the parameters
 of its instance and counted once per instance, and the unit itself runs with
 those sub-modules as black boxes. The glue is ``svl_top`` with every unit a
 black box, which leaves the reset synchronizer and the wiring between the
-units. Every run uses four threads, one at a time.
+units. Every run uses four threads, one at a time, and no run takes more than
+about 6 GB.
+
+A row runs again when its line of the plan, the folder of its module, the
+shared sources (``rtl/svl_pkg.sv`` and ``rtl/common``) or the constraints
+change. The glue depends on every source. ``SYNTH_ELSEWHERE`` names units that
+are synthesized in another build: their rows are skipped, and the table lists
+them without adding them to the total.
 
 .. list-table::
    :header-rows: 1
@@ -278,19 +290,23 @@ units. Every run uses four threads, one at a time.
    * - unit
      - form
    * - ``svl_cd``
-     - ``svl_cd_fft`` (forward and inverse, two of each), ``svl_cd_cmul`` and
-       ``svl_cd_bfp`` (two each), and the unit with those boxed
+     - ``svl_cd_fft`` (forward and inverse, two of each) and ``svl_cd_bfp``
+       (two), and the unit with those boxed, so the coefficient products are
+       timed in place
    * - ``svl_eq``
-     - ``svl_eq_fir`` and ``svl_eq_grad`` (two each), ``svl_eq_stat``, and the
-       unit with those boxed
+     - ``svl_eq_fir`` (one lane group of 16 symbols, twelve instances),
+       ``svl_eq_grad`` (two), ``svl_eq_stat``, and the unit with those boxed
    * - ``svl_cpr``
      - ``svl_cpr_vv``, ``svl_cpr_dpll`` and ``svl_cpr_rotate`` (two each), and
        the unit with those boxed
    * - every other unit and the glue
      - whole
 
-The rows below were run on ``23ceadb`` or on sources with the same RTL for
-the unit, except where a row names an earlier run. Area is the cell area in square micrometres.
+All rows below were run on ``807081d`` with
+``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``. ``svl_cpr`` was being changed in
+another build at the time, so its rows were not run on this source and the
+total leaves it out. Its last figures at P = 96 are in Carrier recovery at
+P = 96. Area is the cell area in square micrometres.
 
 .. list-table:: Units at P = 96
    :header-rows: 1
@@ -300,204 +316,137 @@ the unit, except where a row names an earlier run. Area is the cell area in squa
      - macros
      - area
      - report slack
+     - estimate slack
      - worst path
      - target
-   * - ``svl_fe`` (``63a84a2``)
+   * - ``svl_fe``
      - 1,460,148 (146,809)
      - 0
-     - not reported
+     - 214,583
      - +266 ps
+     - +20 ps
      - ``cfg_i[217]`` to ``g_frac[3].u_frac.early_q[3262]``
-     - ``make synth-unit UNIT=svl_fe P=96``
+     - ``make synth-part P=96 RUN=svl_fe``
    * - ``svl_cd``
-     - not complete
-     -
-     -
-     -
-     - runs done: ``svl_cd.fft``, ``svl_cd.cmul``, ``svl_cd.bfp``, ``svl_cd``
+     - 5,273,888 (989,576)
+     - 0
+     - 800,141
+     - +116 ps
+     - +303 ps
+     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]`` (in ``svl_cd.ifft``)
      - ``make synth P=96``
-   * - ``svl_interp`` (``d5c4327``)
+   * - ``svl_interp``
      - 1,249,225 (194,304)
      - 0
-     - not reported
+     - 198,568
      - +45 ps
+     - +34 ps
      - ``g_out[149].u_yi.mu2_q[2]`` to ``g_out[149].u_xi.v1_q[14]``
-     - ``make synth-unit UNIT=svl_interp P=96``
+     - ``make synth-part P=96 RUN=svl_interp``
    * - ``svl_ebuf``
      - 154,026 (23,143)
      - 0
      - 19,703
      - +485 ps
+     - +193 ps
      - ``side_i[1]`` to ``wr_q[47]``
      - ``make synth-part P=96 RUN=svl_ebuf``
    * - ``svl_tloop``
-     - 417,752 (53,401)
+     - 417,879 (53,435)
      - 0
-     - 61,416
-     - +60 ps
+     - 61,447
+     - +80 ps
+     - +248 ps
      - ``u_est.prod_ri_q[4]`` to ``u_est.acc_im_q[39]``
      - ``make synth-part P=96 RUN=svl_tloop``
    * - ``svl_eq``
-     - 7,348,679 (664,860)
+     - 8,578,261 (957,776)
      - 103
-     - 1,161,377
-     - -438 ps
-     - ``re_b_q[31]`` to ``k1_q[1591]`` (in ``svl_eq.fir``)
+     - 1,290,929
+     - +29 ps
+     - +130 ps
+     - ``x_b2_q[2781]`` to ``prod_re_q[5509]`` (in ``svl_eq.fir``)
      - ``make synth P=96``
    * - ``svl_foe``
      - 1,047,759 (100,070)
      - 0
      - 146,172
      - +45 ps
+     - +27 ps
      - ``u_phase_pipe.g_regs.stage_q[21]`` to ``u_rot.trig_q[991]``
      - ``make synth-part P=96 RUN=svl_foe``
-   * - ``svl_cpr`` (``3cf90e2``, before the frequency aid)
-     - 2,990,613 (643,921)
-     - 0
-     - not reported
-     - -95 ps
-     - ``g_pol[0].u_dpll.u_loop.g_ramp[10].ramp_freq_q[4]`` to ``g_pol[0].u_dpll.low_q[1203]``
-     - ``make synth-unit UNIT=svl_cpr P=96``
-   * - ``svl_pilot`` (``8b67b09``)
+   * - ``svl_cpr``
+     - run elsewhere
+     -
+     -
+     -
+     -
+     - not in the total, see Carrier recovery at P = 96
+     -
+   * - ``svl_pilot``
      - 239,623 (63,736)
      - 0
-     - not reported
+     - 37,411
      - +70 ps
+     - +63 ps
      - ``g_pol[1].u_search.found_off_o[0]`` to ``g_pol[1].u_lock.window_count_q[5]``
-     - ``make synth-unit UNIT=svl_pilot P=96``
-   * - ``svl_demap`` (``784763d``)
-     - 545,687 (53,595)
+     - ``make synth-part P=96 RUN=svl_pilot``
+   * - ``svl_demap``
+     - 549,220 (53,865)
      - 105
-     - not reported
-     - +33 ps
-     - ``g_noise[1].u_noise.noise_q[1]`` to ``g_noise[1].u_noise.noise_q[30]``
-     - ``make synth-unit UNIT=svl_demap P=96``
+     - 85,967
+     - -30 ps
+     - +3 ps
+     - ``g_noise[1].u_noise.signal_q[1]`` to ``g_noise[1].u_noise.signal_q[27]``
+     - ``make synth-part P=96 RUN=svl_demap``
    * - ``svl_regs``
-     - 3,761 (964)
+     - 4,153 (1,086)
      - 0
-     - 625
-     - +765 ps
-     - ``paddr_i[11]`` to ``prdata_o[1]``
+     - 694
+     - +979 ps
+     - +885 ps
+     - ``paddr_i[5]`` to ``prdata_o[0]``
      - ``make synth-part P=96 RUN=svl_regs``
    * - ``svl_mon``
-     - 3,238 (1,024)
+     - 3,381 (1,068)
      - 0
-     - 570
-     - +1560 ps
-     - ``u_snr.diff_q[9]`` to ``u_snr.snr_o[0]``
+     - 595
+     - +1752 ps
+     - +1623 ps
+     - ``u_snr.diff_q[24]`` to ``u_snr.snr_o[8]``
      - ``make synth-part P=96 RUN=svl_mon``
    * - ``svl_top`` glue
-     - 20 (3)
+     - 23 (3)
      - 0
-     - 1
+     - 2
      - +2984 ps
+     - +1 ps
      - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
      - ``make synth-part P=96 RUN=glue``
+   * - total without ``svl_cpr``
+     - 18,977,586 (2,584,871)
+     - 208
+     - 2,856,212
+     - -30 ps
+     -
+     -
+     - ``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``
 
-.. list-table:: Sub-module and unit runs of the units built by parts, P = 96
-   :header-rows: 1
+Without ``svl_cpr`` the large build adds up to 18,977,586 cells
+(2,584,871 registers), 208 register file macros and
+2,856,212 square micrometres. Every row meets the clock by the report slack
+but one.
 
-   * - row
-     - instances
-     - cells (registers)
-     - area
-     - report slack
-     - estimate slack
-     - worst path
-     - target
-   * - ``svl_cd.fft``
-     - 2
-     - 885,661 (200,119)
-     - 140,474
-     - +168 ps
-     - +308 ps
-     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]``
-     - ``make synth-part P=96 RUN=svl_cd.fft``
-   * - ``svl_cd.cmul``
-     - 2
-     - 585,561 (58,890)
-     - 84,566
-     - -397 ps
-     - +180 ps
-     - ``data_i[5545]`` to ``hi_q[16654]``
-     - ``make synth-part P=96 RUN=svl_cd.cmul``
-   * - ``svl_cd.bfp``
-     - 2
-     - 109,556 (17,932)
-     - 13,874
-     - +1356 ps
-     - +868 ps
-     - ``shift_q[1]`` to ``data_o[325]``
-     - ``make synth-part P=96 RUN=svl_cd.bfp``
-   * - ``svl_cd``
-     - 1
-     - 398,573 (69,748)
-     - 55,015
-     - +1269 ps
-     - +18 ps
-     - ``coef_we_i`` to ``u_coef.g_bin[22].g_copy[2].copy_q[0]``
-     - ``make synth-part P=96 RUN=svl_cd``
-   * - ``svl_eq.fir``
-     - 2
-     - 3,002,331 (254,970)
-     - 466,148
-     - -438 ps
-     - +23 ps
-     - ``re_b_q[31]`` to ``k1_q[1591]``
-     - ``make synth-part P=96 RUN=svl_eq.fir``
-   * - ``svl_eq.grad``
-     - 2
-     - 572,411 (49,964)
-     - 86,924
-     - -291 ps
-     - +57 ps
-     - ``slice_a_q[2961]`` to ``prod_a_re_q[2791]``
-     - ``make synth-part P=96 RUN=svl_eq.grad``
-   * - ``svl_eq.stat``
-     - 1
-     - 29,501 (5,717)
-     - 4,420
-     - +999 ps
-     - +1303 ps
-     - ``x_i[158]`` to ``sq_re_q[159]``
-     - ``make synth-part P=96 RUN=svl_eq.stat``
-   * - ``svl_eq``
-     - 1
-     - 169,694 (49,275)
-     - 50,812
-     - -61 ps
-     - +15 ps
-     - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1202]``
-     - ``make synth-part P=96 RUN=svl_eq``
+- ``svl_demap``: -30 ps in the leaky average of the noise estimator
+  (``g_noise[1].u_noise.signal_q[1]`` to ``signal_q[27]``), a ripple carry
+  chain over the accumulator. The demapper's RTL has not changed since
+  ``784763d``, which gave +33 ps (see Pilot and demapper at P = 96). The
+  demapper is outside the equalizer and CD work, so it is left as it is.
 
-The large build has no total yet. ``svl_cd.ifft`` and the sub-module rows of
-``svl_cpr`` were not run to the end, because the machine was shared and one
-run was stopped when memory ran out. Without them, the units that are
-complete here (``svl_ebuf``, ``svl_tloop``, ``svl_eq``, ``svl_foe``,
-``svl_regs``, ``svl_mon`` and the glue) add up to 8,975,235 cells (843,465
-registers), 103 macros and 1,389,863 square micrometres, and the five units
-from earlier runs add 6,485,296 cells (1,102,365 registers) and 105 macros.
-The ``svl_cd`` rows that ran add 3,560,129 cells. The run of ``svl_eq_fir``
-took 10.9 GB, more than a run on this machine should, so at P = 96 it should
-be built by its own sub-modules next time.
-
-At P = 96 the clock is missed by these rows.
-
-- ``svl_cd.cmul``: -397 ps from the data port into the high-byte products.
-  The port drives 25 loads and the synthesis tool builds a buffer tree behind
-  it, where inside ``svl_cd`` the same bits leave the output registers of the
-  FFT, which it can copy. The per-bin logic is the same as at P = 32, where
-  the whole unit met the clock with no coefficient product among its 20
-  worst ends. This row needs a run of ``svl_cd`` with the products in place
-  before it counts as a miss.
-- ``svl_eq.grad``: -291 ps from a slice register of the gradient into its
-  product (``slice_a_q`` to ``prod_a_re_q``), behind 21, 12 and 41 loads.
-- ``svl_eq.fir``: -438 ps on the filter (``re_b_q[31]`` to ``k1_q[1591]``).
-- ``svl_eq``: -61 ps on the tap update of the adaptation (``u_adapt.pend_q``
-  to ``u_adapt.tap_q``), where ``pend_q`` selects the base of every tap
-  through one buffer with 127 loads. The same path had 81 ps to spare at
-  P = 32.
-- ``svl_cpr``: -95 ps on ``3cf90e2`` (see below).
+``svl_fe``, ``svl_interp``, ``svl_foe`` and ``svl_pilot`` give the same
+cell counts and slacks as their earlier runs in this document. ``svl_cd`` is
+limited by a rotation of the inverse FFT (+116 ps), and its coefficient
+products now meet the clock in place (see Coefficient product in place).
 
 ``svl_foe`` missed by 261 ps at first, in the derotation, where the complex
 product, the rounding and the saturation of each lane shared a cycle behind
@@ -516,9 +465,194 @@ without a change of ``LAT_FOE`` or of any result.
   kept apart in synthesis by an attribute. The unit then meets the clock with
   45 ps to spare, on the table lookup of the derotation.
 
-``svl_tloop`` meets the clock with 60 ps to spare, on the spectral-line
+``svl_tloop`` meets the clock with 80 ps to spare, on the spectral-line
 estimator as at P = 32. ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
 meet it with wide margins.
+
+.. list-table:: Sub-module and unit runs of the units built by parts, P = 96
+   :header-rows: 1
+
+   * - row
+     - instances
+     - cells (registers)
+     - area
+     - report slack
+     - estimate slack
+     - worst path
+     - peak memory
+     - target
+   * - ``svl_cd.fft``
+     - 2
+     - 885,661 (200,119)
+     - 140,474
+     - +168 ps
+     - +308 ps
+     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]``
+     - 3531 MB
+     - ``make synth-part P=96 RUN=svl_cd.fft``
+   * - ``svl_cd.ifft``
+     - 2
+     - 800,728 (182,973)
+     - 128,788
+     - +116 ps
+     - +303 ps
+     - ``g_section[1].u_section.bfly_q[1386]`` to ``g_section[1].u_section.g_rotate.prod_q[5199]``
+     - 3561 MB
+     - ``make synth-part P=96 RUN=svl_cd.ifft``
+   * - ``svl_cd.bfp``
+     - 2
+     - 109,556 (17,932)
+     - 13,874
+     - +1356 ps
+     - +868 ps
+     - ``shift_q[1]`` to ``data_o[325]``
+     - 450 MB
+     - ``make synth-part P=96 RUN=svl_cd.bfp``
+   * - ``svl_cd``
+     - 1
+     - 1,681,998 (187,528)
+     - 233,870
+     - +395 ps
+     - +4 ps
+     - ``u_coef.g_bin[240].g_copy[1].copy_q[11]`` to ``g_pol[0].u_cmul.hi_q[23110]``
+     - 6061 MB
+     - ``make synth-part P=96 RUN=svl_cd``
+   * - ``svl_eq.fir``
+     - 12
+     - 567,568 (57,060)
+     - 83,445
+     - +29 ps
+     - +130 ps
+     - ``x_b2_q[2781]`` to ``prod_re_q[5509]``
+     - 2631 MB
+     - ``make synth-part P=96 RUN=svl_eq.fir``
+   * - ``svl_eq.grad``
+     - 2
+     - 783,892 (108,072)
+     - 117,034
+     - +513 ps
+     - +666 ps
+     - ``slice_a_q[7553]`` to ``prod_a_im_q[7390]``
+     - 3030 MB
+     - ``make synth-part P=96 RUN=svl_eq.grad``
+   * - ``svl_eq.stat``
+     - 1
+     - 29,501 (5,717)
+     - 4,420
+     - +999 ps
+     - +1303 ps
+     - ``x_i[158]`` to ``sq_re_q[159]``
+     - 254 MB
+     - ``make synth-part P=96 RUN=svl_eq.stat``
+   * - ``svl_eq``
+     - 1
+     - 170,160 (51,195)
+     - 51,105
+     - +406 ps
+     - +4 ps
+     - ``u_adapt.shift_q[0]`` to ``u_adapt.step_q[1439]``
+     - 1014 MB
+     - ``make synth-part P=96 RUN=svl_eq``
+
+Equalizer at P = 96
+-------------------
+
+On ``23ceadb`` three paths of ``svl_eq`` missed at P = 96: the filter product
+(-438 ps, ``re_b_q`` to ``k1_q`` in ``svl_eq_fir``), the gradient product
+(-291 ps, ``slice_a_q`` to ``prod_a_re_q``) and the tap update (-61 ps,
+``u_adapt.pend_q`` to ``u_adapt.tap_q``). All three now meet the clock.
+``LAT_EQ``, the timing of the tap update against the error and every result
+are unchanged.
+
+The products missed for the same reason. One register fed the same operand to
+several multipliers, and in the netlist the worst path ran through nets of 20
+to 70 loads and then a ripple carry chain. The report slack times such nets by
+their fan-out, while the estimate slack expects them to be buffered in layout,
+and the estimates of these runs were positive. A register copy for every
+multiplier removes these nets, as the window copies per filter did at
+P = 32.
+
+The filter product took four steps. Each was run with
+``make synth-part P=96 RUN=svl_eq.fir``, and only the last was committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - cells (registers) of one run
+     - report slack
+     - worst path
+   * - lane groups of 16 symbols, each with its own window slice and taps
+     - 507,905 (45,690)
+     - -450 ps
+     - ``re_b_q[381]`` to ``k1_q[11014]``
+   * - and a copy of the real part for every shared partial product
+     - 529,668 (49,590)
+     - -297 ps
+     - ``pre_a2_q[100]`` to ``prod_re_q[208]``
+   * - and a copy of the pre-added sample for every product
+     - 575,626 (58,170)
+     - -51 ps
+     - ``pre_b2_q[1970]`` to ``prod_re_q[3419]``
+   * - products ``k = hr * (xr + xi) + 128``, ``k - xi * (hr + hi)`` and
+       ``k + xr * (hi - hr)``, with the same copies
+     - 567,568 (57,060)
+     - +29 ps
+     - ``x_b2_q[2781]`` to ``prod_re_q[5509]``
+
+The lane groups alone did not help, so the fan-out of the tap registers was
+not the cause, but they bring one filter run down from 10.9 GB to 2.6 GB. With
+a copy of the real part per product the shared partial products met the clock
+with 211 ps to spare, and the worst path moved to the second product, whose
+pre-added sample fed up to eight multipliers. With that sample copied too, the
+second stage still multiplied a 16-bit tap by an 11-bit sample sum and added
+``k1`` in one cycle. The last form exchanges the two kinds of product between
+the stages. The second stage now multiplies a 10-bit sample by a 17-bit tap
+sum, as the first stage did before, and the rounding constant moves into
+``k``. The shared partial products have 138 ps to spare in that form.
+
+The gradient product took two steps (``make synth-part P=96 RUN=svl_eq.grad``).
+
+- The two real products of each part are registered apart, and the adder tree
+  adds them, with ``-e.re`` formed in the error register. The tree still has
+  three stages (48 terms at P = 96, 16 at P = 32), so the gradient keeps its
+  latency. This alone gave -274 ps (``slice_a_q[1993]`` to
+  ``prod_a_im_q[12493]``, 709,593 cells), because each selected sample still
+  fed the products of both parts.
+- The selected samples are held once for each part and the error once per
+  filter. This gave the row in the table above.
+
+The tap update took two steps (``make synth-part P=96 RUN=svl_eq``).
+
+- The base of a new tap set, the parked set or the one in force, is registered
+  in the cycle before the step is ready (``base_q``), so ``pend_q`` no longer
+  selects the base of every tap adder. No load or release can change the base
+  in that cycle, and an assertion checks that it matches. This alone gave
+  -56 ps, now on the adder itself (``u_adapt.base_q[720]`` to
+  ``u_adapt.tap_q[1204]``): a 29-bit ripple add, the saturation and the
+  negation of the Y seed in one cycle.
+- A step of more than 18 bits saturates any tap, so the adder takes the low
+  18 bits of the step and the saturation decides the rest. This gave the row
+  in the table above.
+
+The copies cost area. On ``23ceadb`` the unit had 7,348,679 cells (664,860
+registers) and 1,161,377 square micrometres at P = 96. It now has
+8,578,261 cells (957,776 registers) and 1,290,929 square micrometres.
+Most of the registers are the copies per product in the filters and the
+separate products of the gradient.
+
+Coefficient product in place
+----------------------------
+
+The -397 ps of ``svl_cd.cmul`` came from the run of ``svl_cd_cmul`` alone,
+where the data port stood for the output register of the forward FFT and
+drove 25 loads that cannot be copied. ``svl_cd`` now runs with its
+coefficient products inside, and only the FFTs and the block floating point
+step after the products are boxed. The unit then meets the clock with 395 ps
+to spare, on a coefficient copy into a high-byte product, and the
+``svl_cd.cmul`` row has left the plan. The RTL of ``svl_cd`` is unchanged.
+Note that the paths from the boxed FFTs into the products start at the tool's
+guess of 0.4 of the period, and none of them is among the 20 worst ends.
 
 Carrier recovery at P = 96
 --------------------------
@@ -639,11 +773,11 @@ its own netlist, so the figures hold for that run only.
      - +235 ps
      - ``u_est.prod_ri_q[1]`` to ``u_est.acc_im_q[39]``
      - ``make synth-unit UNIT=svl_tloop P=32``
-   * - ``svl_eq`` (``8a68995``)
-     - 2,542,838 (248,456), 39 macros
-     - +81 ps
-     - +6 ps
-     - ``u_adapt.pend_q`` to ``u_adapt.tap_q[1050]``
+   * - ``svl_eq`` (``807081d``)
+     - 2,992,777 (343,212), 39 macros
+     - +203 ps
+     - +78 ps
+     - ``g_fir[0].u_fir_y.tap_a2_q[490]`` to ``g_fir[0].u_fir_y.prod_im_q[854]``
      - ``make synth-unit UNIT=svl_eq P=32``
    * - ``svl_foe`` (``b21abd3``)
      - 324,237 (27,637)
@@ -688,7 +822,7 @@ its own netlist, so the figures hold for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,544,937 cells, 1,169,319 of them
+The units and the glue add up to 7,994,876 cells, 1,264,075 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
@@ -753,7 +887,9 @@ Pilot and demapper at P = 96
      - ``make synth-unit UNIT=svl_demap P=96``
 
 Both meet the clock. The pilot figure is from ``8b67b09`` and the demapper
-figure from ``784763d``.
+figure from ``784763d``. Run again in the bottom-up build on the same
+demapper RTL (see Whole design at P = 96), the demapper misses by 30 ps in
+the leaky average.
 
 The lock state machine of ``svl_pilot`` handles up to three pilots of a block
 in one cycle at P = 96. It missed by 171 ps while each pilot sat behind the
@@ -822,11 +958,12 @@ Not run
 The following were not run, so no figure here stands for them.
 
 - The whole design as one run, at either build. ``svl_eq`` and ``svl_cd``
-  alone took 13 to 17 minutes and about 7 to 9.5 GB at P = 32, so the
+  alone took 13 to 20 minutes and about 7 to 10 GB at P = 32, so the
   machine's shared 24 GB hold neither build whole. ``make synth`` builds
-  them bottom-up instead, and at P = 96 it has not been run to the end (see
-  above). The small build has not been run bottom-up, so its table above
-  still comes from the unit runs.
+  them bottom-up instead, and at P = 96 it ran to the end for every unit but
+  ``svl_cpr`` (see Whole design at P = 96). The small build has not been run
+  bottom-up, so its table above still comes from the unit runs.
+- ``svl_cpr`` in the bottom-up build at P = 96 on the source of that table.
 - ``svl_cpr_loop`` alone on ``3cf90e2``.
 - ``svl_cpr`` with the frequency aid as a whole unit at P = 96. Only
   ``svl_cpr_loop`` and ``svl_cpr_aid`` ran alone, and the unit's P = 96 row
