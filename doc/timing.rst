@@ -635,6 +635,13 @@ The tap update took two steps (``make synth-part P=96 RUN=svl_eq``).
   18 bits of the step and the saturation decides the rest. This gave the row
   in the table above.
 
+The unit has not been run whole at P = 96, which would take about three times
+the 9.9 GB of the small build. Its P = 96 figures are therefore the
+sub-module runs and the run of the unit with them boxed, whose ports carry
+the estimated delays described under Constraints. At P = 32 the whole unit,
+built from the same lane groups, meets the clock with 203 ps to spare
+(``make synth-unit UNIT=svl_eq P=32``).
+
 The copies cost area. On ``23ceadb`` the unit had 7,348,679 cells (664,860
 registers) and 1,161,377 square micrometres at P = 96. It now has
 8,578,261 cells (957,776 registers) and 1,290,929 square micrometres.
