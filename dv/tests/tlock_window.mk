@@ -1,0 +1,10 @@
+TESTS += tlock_window
+tlock_window_TOP := svl_timing_tb
+tlock_window_MODULE := test_tlock_window
+tlock_window_PARAMS := P=32
+tlock_window_FILELIST := dv/tb/sources.f
+TESTS += tlock_window96
+tlock_window96_TOP := svl_timing_tb
+tlock_window96_MODULE := test_tlock_window
+tlock_window96_PARAMS := P=96
+tlock_window96_FILELIST := dv/tb/sources.f
