@@ -3,9 +3,12 @@
 
 A mutant is killed when its test ran and failed (a failed check, an assertion or
 the testbench's cycle watchdog). A copy that does not build, or a run that hits
-the wall-clock limit, is reported as such and never counts as a kill.
+the wall-clock limit, is reported as such and never counts as a kill. A row
+listed in killers.tsv runs only those tests of its module. A row proved
+equivalent by make mutants-equiv is not simulated, because no test can kill it.
 """
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -43,14 +46,25 @@ def apply(row, text):
     return "".join(lines)
 
 
+def listed(name):
+    """First column to the rest of each row of a tab-separated list."""
+    entries = {}
+    for line in (ROOT / "dv" / "mutants" / name).read_text().splitlines():
+        if line and not line.startswith("#"):
+            fields = line.split("\t")
+            entries[fields[0]] = fields[1:]
+    return entries
+
+
 def ran_tests(results):
     try:
-        return len(ET.parse(results).getroot().findall(".//testcase"))
+        cases = ET.parse(results).getroot().findall(".//testcase")
     except (OSError, ET.ParseError):
         return 0
+    return sum(case.find("skipped") is None for case in cases)
 
 
-def run(row, work, limit, seed):
+def run(row, work, limit, seed, tests):
     copy = work / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -62,10 +76,14 @@ def run(row, work, limit, seed):
     if mutated is None:
         return "line gone"
     target.write_text(mutated)
+    env = dict(os.environ)
+    env.pop("COCOTB_TEST_FILTER", None)
+    if tests:
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + ")$"
     try:
         proc = subprocess.run(["make", "-C", str(copy), f"sim-{row['test']}",
                                "BUILD=build", f"SEED={seed}"],
-                              capture_output=True, text=True, timeout=limit)
+                              capture_output=True, text=True, timeout=limit, env=env)
     except subprocess.TimeoutExpired:
         return "timeout"
     results = copy / "build" / "sim" / row["test"] / "results.xml"
@@ -90,27 +108,32 @@ def main():
     if not selected:
         print("mutants: no row selected")
         return 1
-    accepted = {}
-    for name, label in (("waivers.tsv", "waived"), ("equivalent.tsv", "equivalent, make mutants-equiv")):
-        for entry in (ROOT / "dv" / "mutants" / name).read_text().splitlines():
-            if entry and not entry.startswith("#"):
-                accepted[entry.split("\t")[0]] = label
+    waived = listed("waivers.tsv")
+    proved = listed("equivalent.tsv")
+    killers = {ident: fields[0].split() for ident, fields in listed("killers.tsv").items()}
     known = set()
     for entry in KNOWN.read_text().splitlines():
         entry = entry.split("#", 1)[0].split()
         if entry and entry[0].startswith("mutant:"):
             known.add(entry[0][len("mutant:"):])
 
+    simulated = [r for r in selected if r["id"] not in proved]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run(r, work, args.limit, args.seed), selected))
+        outcome = dict(zip((r["id"] for r in simulated),
+                           pool.map(lambda r: run(r, work, args.limit, args.seed, killers.get(r["id"])),
+                                    simulated)))
     killed = failed = 0
-    for row, result in zip(selected, results):
+    for row in selected:
+        result = outcome.get(row["id"], "not simulated")
         note = ""
         if result == "killed":
             killed += 1
-        elif result == "survived" and row["id"] in accepted:
+        elif result == "not simulated":
             killed += 1
-            note = f" ({accepted[row['id']]})"
+            note = " (proved equivalent, make mutants-equiv)"
+        elif result == "survived" and row["id"] in waived:
+            killed += 1
+            note = " (waived)"
         elif result == "survived" and row["id"] in known:
             note = " (known survivor, dv/known_failures.txt)"
         else:
