@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Prove surviving mutants equivalent to the RTL from reset, one module at a time.
 
-dv/mutants/equivalent.tsv names each row with the module and parameter to check.
-The check itself is the make target equiv-run. Only a proof counts: a difference,
-an undecided search or a run that fails leaves the row unproved.
+dv/mutants/equivalent.tsv names each row with the module, the parameter and the
+checker: the equivalence checker through the make target equiv-run, eqy, or a
+miter proved by induction in SymbiYosys (miter.py). Only a proof counts: a
+difference, an undecided search or a run that fails leaves the row unproved.
 """
 import argparse
 import shutil
@@ -11,6 +12,7 @@ import subprocess
 import sys
 from pathlib import Path
 
+import miter
 from run import ROOT, apply, rows
 
 LIST = ROOT / "dv" / "mutants" / "equivalent.tsv"
@@ -97,24 +99,36 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", nargs="?", default=str(ROOT / "build" / "mutants-equiv"))
     parser.add_argument("--ids", nargs="*", help="check only these rows")
+    parser.add_argument("--checker", help="check only the rows of this checker (miter, eqy, or equiv for the "
+                        "equivalence checker)")
     args = parser.parse_args()
 
     table = {r["id"]: r for r in rows()}
-    failed = 0
+    failed = checked = 0
     for line in LIST.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
-        ident, top, param, reset, checker = (line.split("\t") + ["rst_ni", "-"])[:5]
+        ident, top, param, reset, checker, free = (line.split("\t") + ["rst_ni", "-", ""])[:6]
         if args.ids and ident not in args.ids:
             continue
+        if args.checker and args.checker != (checker if checker != "-" else "equiv"):
+            continue
+        checked += 1
         param = "" if param == "-" else param
         row = table[ident]
         folder = Path(args.work).resolve() / ident
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
-        if not prepare(folder, row):
+        mutated = apply(row, (ROOT / row["path"]).read_text())
+        if mutated is None or (checker != "miter" and not prepare(folder, row)):
             print(f"{ident}: line gone")
             failed += 1
+            continue
+        if checker == "miter":
+            proved = miter.prove(folder / "miter", row, mutated, top, param, free.split(), folder / "miter.log")
+            verdict = "equivalent (miter, induction)" if proved else "not proved (miter)"
+            failed += not proved
+            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
             continue
         if checker == "eqy":
             verdict = "equivalent (eqy)" if prove_with_eqy(folder, row, top, param) else "not proved (eqy)"
@@ -131,6 +145,9 @@ def main():
             verdict = "not run"
         failed += verdict != "equivalent"
         print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
+    if not checked:
+        print("mutant equivalence proofs: no row selected")
+        return 1
     print(f"mutant equivalence proofs: {'pass' if failed == 0 else 'FAIL'}")
     return 1 if failed else 0
 
