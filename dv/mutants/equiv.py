@@ -7,6 +7,7 @@ miter proved by induction in SymbiYosys (miter.py). Only a proof counts: a
 difference, an undecided search or a run that fails leaves the row unproved.
 """
 import argparse
+import resource
 import shutil
 import subprocess
 import sys
@@ -95,6 +96,11 @@ def prepare(folder, row):
     return True
 
 
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", nargs="?", default=str(ROOT / "build" / "mutants-equiv"))
@@ -116,6 +122,7 @@ def main():
         checked += 1
         param = "" if param == "-" else param
         row = table[ident]
+        start = cpu_seconds()
         folder = Path(args.work).resolve() / ident
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
@@ -128,12 +135,12 @@ def main():
             proved = miter.prove(folder / "miter", row, mutated, top, param, free.split(), folder / "miter.log")
             verdict = "equivalent (miter, induction)" if proved else "not proved (miter)"
             failed += not proved
-            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
+            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}, {cpu_seconds() - start:.0f} s CPU")
             continue
         if checker == "eqy":
             verdict = "equivalent (eqy)" if prove_with_eqy(folder, row, top, param) else "not proved (eqy)"
             failed += not verdict.startswith("equivalent")
-            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
+            print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}, {cpu_seconds() - start:.0f} s CPU")
             continue
         proc = subprocess.run(["make", "-s", "-C", str(ROOT), "equiv-run", f"EQUIV_DIR={folder}",
                                f"EQUIV_TOP={top}", f"EQUIV_PARAM={param}",
@@ -144,7 +151,7 @@ def main():
         if proc.returncode != 0 and verdict == "equivalent":
             verdict = "not run"
         failed += verdict != "equivalent"
-        print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}")
+        print(f"{ident} {row['path']}:{row['line']} {top} {param}: {verdict}, {cpu_seconds() - start:.0f} s CPU")
     if not checked:
         print("mutant equivalence proofs: no row selected")
         return 1
