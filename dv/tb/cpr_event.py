@@ -1,0 +1,425 @@
+import argparse
+import json
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from chan import channel
+from model import cpr, dpll_float
+from model.chain import ChainModel, config_from_word
+from tb import check
+from tb.bus import pkg_structs
+
+ANGLE = 1 << 16
+QUARTER_UNITS = 1 << 14
+WINDOW_BEFORE = 12  # CPR blocks shown before the event block
+WINDOW_AFTER = 4
+SETTLE_BLOCKS = 50  # blocks after pilot lock that the noise statistics leave out
+MAX_EVENTS = 8
+TWIN_SETTLE = 16000  # output symbols of the twin left out, its equalizer and estimator converge in them
+
+
+# CPR STATE PER BLOCK
+@dataclass
+class PolTrace:
+    blocks: list = field(default_factory=list)  # one dict per valid block
+    clears: list = field(default_factory=list)  # global block numbers of restarts and DPLL clears
+
+
+class CprProbe:
+    """Wraps the CPR model's polarization class so that every block leaves its loop state behind.
+
+    The wrappers recompute the lane errors and the aid sum from the state the block starts with,
+    by the rules of the unit document, and record the state it leaves.
+    """
+
+    def __init__(self):
+        self.pols = {}
+        self.order = []
+        self.global_block = {}
+        self._saved = {}
+
+    def install(self):
+        probe = self
+        cls = cpr.CprPolarization
+        self._saved = {"dpll_phase": cls.dpll_phase, "clear_dpll": cls.clear_dpll, "block": cls.block}
+        saved = self._saved
+
+        def clear_dpll(state):
+            saved["clear_dpll"](state)
+            trace = probe.pols.get(id(state))
+            if trace is not None:
+                trace.clears.append(probe.global_block.get(id(state), 0))
+                state._probe_b = 0
+
+        def block(state, re, im, next_re, next_im, cfg, next_mod=None):
+            if id(state) not in probe.pols:
+                probe.pols[id(state)] = PolTrace()
+                probe.order.append(id(state))
+                probe.global_block[id(state)] = 0
+                state._probe_b = 0
+            state._probe_in = (np.asarray(re).copy(), np.asarray(im).copy())
+            phase = saved["block"](state, re, im, next_re, next_im, cfg, next_mod)
+            row = probe.pols[id(state)].blocks[-1]
+            row["phase"] = np.asarray(phase).copy()
+            probe.global_block[id(state)] += 1
+            return phase
+
+        def dpll_phase(state, phi, cfg, ring=None):
+            p = state.p
+            k = np.arange(p, dtype=np.int64)
+            g = state.f_hist[2] & cpr.MASK40
+            c = ((((np.asarray(phi, dtype=np.int64) << 24) - k * g) & cpr.MASK40) >> 24) % QUARTER_UNITS
+            t = (c - (state.psi >> 24) % QUARTER_UNITS) % QUARTER_UNITS
+            eps = t - (1 << 13)  # QPSK form, a 16QAM middle-ring lane is not traced
+            aid_sum = int(cpr.signed(np.diff(np.concatenate(([state.last_eps], eps))), cpr.W).sum())
+            before = {"f_prev": state.f_hist[0], "psi": state.psi, "gate": state.aid_on, "clear_at": state.clear_at}
+            lanes = saved["dpll_phase"](state, phi, cfg, ring)
+            probe.pols[id(state)].blocks.append(dict(
+                before, b=state._probe_b, g=probe.global_block[id(state)], f=state.f_hist[0],
+                psi_next=state.psi, eps=eps, aid_sum=aid_sum, average=state.average, gate_after=state.aid_on,
+                run=state.run, idle=state.idle, increment=state.aid_hist[0], cfg=dict(cfg), phi=np.asarray(phi),
+                inputs=state._probe_in))
+            state._probe_b += 1
+            return lanes
+
+        cls.clear_dpll = clear_dpll
+        cls.block = block
+        cls.dpll_phase = dpll_phase
+
+    def remove(self):
+        for name, func in self._saved.items():
+            setattr(cpr.CprPolarization, name, func)
+
+    def pol(self, index):
+        return self.pols[self.order[index]]
+
+
+# INPUTS
+def record_inputs(path, p):
+    from test_top_bittrue import Replay, model_inputs
+    rec = Replay(path)
+    return model_inputs(rec, p)
+
+
+def case_inputs(path, cycles=None, offset=None):
+    """Register outputs and channel of a case file, as the register block gave them in the recorded run.
+
+    cycles runs the case longer than it was recorded, with the last configuration held.
+    """
+    with open(path) as handle:
+        case = json.load(handle)
+    if cycles:
+        case["cycles"] = cycles
+        case["settings"]["blocks"] = max(case["settings"].get("blocks", 0), cycles + 64)
+    if offset is not None:
+        case["settings"]["freq_offset"] = offset
+    p, cycles = case["p"], case["cycles"]
+    structs = pkg_structs()
+    words = {int(c): int(w, 16) for c, w in case["cfg"]}
+    cfgs, current = [], None
+    cache = {}
+    for c in range(cycles):
+        if c in words:
+            word = words[c]
+            current = cache.setdefault(word, config_from_word(word, structs))
+        cfgs.append(current)
+    epoch = np.zeros(cycles, dtype=np.int64)
+    for c, value in case["epoch"]:
+        epoch[c:] = value
+    restart = np.zeros(cycles, dtype=bool)
+    restart[case["restart"]] = True
+    coef = {key: np.zeros(cycles, dtype=np.int64) for key in ("coef_we", "coef_bank", "coef_addr", "coef_re",
+                                                              "coef_im")}
+    for c, bank, addr, re, im in case["coef"]:
+        coef["coef_we"][c], coef["coef_bank"][c], coef["coef_addr"][c] = 1, bank, addr
+        coef["coef_re"][c], coef["coef_im"][c] = re, im
+    chan_out = channel_from_case(case)
+    lanes = np.stack([chan_out.lanes[name] for name in channel.LANES], axis=1)
+    lanes = np.concatenate((np.zeros((case["adc_delay"], 4, 2 * p), dtype=np.int64), lanes))[:cycles]
+    return (lanes, epoch, cfgs, restart, coef), chan_out, case
+
+
+def channel_from_case(case):
+    from tb.scenario import TopSettings, channel_config
+    s = TopSettings(**case["settings"])
+    cfg = channel_config(case["p"], s)
+    if case.get("far_clocks") is not None:
+        cfg = type(cfg)(**{**cfg.__dict__, "far_start": channel.lead_in(cfg) + case["far_clocks"] * case["p"]
+                           * (1 - s.ppm * 1e-6)})
+    return channel.run(cfg, s.blocks, seed=s.seed)
+
+
+# CASE FILES
+def extract_case(record, p, settings, far_clocks, out, target):
+    """Write the register outputs of a recorded run and the channel that fed it into a case file."""
+    from test_top_bittrue import Replay, model_inputs
+    rec = Replay(record)
+    lanes, epoch, _, restart, coef = model_inputs(rec, p)
+    case = {"generator": f"dv/tb/cpr_event.py --extract, from the record of make {target}", "p": p,
+            "cycles": len(rec), "settings": settings, "far_clocks": far_clocks}
+    chan_out = channel_from_case(case)
+    first = np.stack([chan_out.lanes[name][0] for name in channel.LANES])
+    delay = next(c for c in range(len(lanes)) if np.array_equal(lanes[c], first))
+    expect = np.stack([chan_out.lanes[name] for name in channel.LANES], axis=1)[:len(lanes) - delay]
+    assert np.array_equal(lanes[delay:], expect), "recorded ADC lanes differ from the channel of the settings"
+    case["adc_delay"] = delay
+    words = rec.rows["cfg"]
+    case["cfg"] = [[c, f"{int(w or 0):x}"] for c, w in enumerate(words) if c == 0 or w != words[c - 1]]
+    case["epoch"] = [[c, int(v)] for c, v in enumerate(epoch) if c == 0 or v != epoch[c - 1]]
+    case["restart"] = [int(c) for c in np.flatnonzero(restart)]
+    case["coef"] = [[int(c), int(coef["coef_bank"][c]), int(coef["coef_addr"][c]), int(coef["coef_re"][c]),
+                     int(coef["coef_im"][c])] for c in np.flatnonzero(coef["coef_we"])]
+    lines = []
+    for key, value in case.items():
+        if isinstance(value, list) and value and isinstance(value[0], list):
+            rows = ",\n".join("  " + json.dumps(row) for row in value)
+            lines.append(f'"{key}": [\n{rows}\n]')
+        else:
+            lines.append(f"{json.dumps(key)}: {json.dumps(value)}")
+    with open(out, "w") as handle:
+        handle.write("{\n" + ",\n".join(lines) + "\n}\n")
+
+
+# OUTPUT CHECK
+def wrong_symbols(beats, chan_out, p):
+    """Per polarization: alignment offset and the output symbols whose hard bits differ."""
+    llr = check.decode_llr([b["tdata"] for b in beats], p).reshape(-1, 2, 4)
+    lock = np.array([(b["tuser"] >> (2 * p + 2)) & 3 for b in beats])
+    held = np.flatnonzero(lock != 3)
+    first = (held[-1] + 1 if held.size else 0) * p
+    hard = check.hard_bits(llr[:, :, :2])
+    result = []
+    for pol in range(2):
+        codes = check.symbol_codes(hard[first:, pol])
+        offsets = check.find_alignment(codes, check.symbol_codes(chan_out.bits[pol]))
+        if len(offsets) != 1:
+            result.append((None, []))
+            continue
+        offset = offsets[0] - first
+        errors, _ = check.compare(hard[first:, pol], chan_out.bits[pol][:, :2], offset + first)
+        result.append((offset, [int(e) + first for e in errors]))
+    return result, first
+
+
+# FLOATING-POINT TWIN
+def float_loop(rows, p):
+    """The float parallel DPLL with the aid on the CPR input symbols of the bit-true run, from the
+    latest restart or clear before the last row on. Returns the lane phases in 16-bit angle units."""
+    cfg = rows[-1]["cfg"]
+    m_bits = (p - 1).bit_length()
+    kp = 2.0 ** -cfg["kp_shift"]
+    ki = 2.0 ** -cfg["ki_shift"] * p / 2 ** m_bits
+    aid = dpll_float.Aid(shift=cfg["aid_shift"], thresh=cfg["aid_thresh"] / 2 ** 20, count=cfg["aid_count"],
+                         lag=cpr.AID_DELAY, nolock=cfg["nolock_blocks"])
+    theta = np.concatenate([np.angle(r["inputs"][0] + 1j * r["inputs"][1]) for r in rows])
+    freqs, gates = [], []
+    phase = dpll_float.parallel_dpll(theta, p, kp, ki, l=2 if cfg["l2"] else 1, ramp_lag=3, aid=aid,
+                                     freqs_out=freqs, gate_out=gates)
+    return phase * ANGLE / (2 * np.pi), np.array(freqs) / (2 * np.pi), np.array(gates)
+
+
+# NOISE STATISTICS
+def local_quarters(residual, span=257):
+    """Remove the quarter turn of the surrounding symbols, so that a lone symbol keeps its own error."""
+    phi = np.angle(np.convolve(residual ** 4, np.ones(span) / span, mode="same")) / 4
+    turns = np.round((np.angle(residual) - phi) / (np.pi / 2)).astype(np.int64) % 4
+    votes = np.stack([np.convolve((turns == k).astype(float), np.ones(span), mode="same") for k in range(4)])
+    return residual * np.exp(-0.5j * np.pi * np.argmax(votes, axis=0))
+
+
+def noise_summary(name, z, sent):
+    """Decision SNR and the tail of the component margins against a Gaussian of the same spread."""
+    u = local_quarters(z * np.conj(sent) / np.abs(sent))
+    u = u / np.mean(u.real)
+    snr = 10 * np.log10(1 / np.mean(np.abs(u - 1) ** 2))
+    w = u * np.exp(0.25j * np.pi)
+    margin = np.concatenate((w.real, w.imag))
+    mean, spread = margin.mean(), margin.std()
+    tail = "  ".join(f"{int((margin < mean - t * spread).sum())}/{len(margin) * norm_tail(t):.2f}" for t in (4, 4.5, 5))
+    angle = np.degrees(np.abs(np.angle(u)))
+    print(f"{name}: {len(u)} symbols, decision SNR {snr:.2f} dB, margin {mean / spread:.2f} sd, beyond 4/4.5/5 sd "
+          f"(counted/Gaussian) {tail}, angle over 40 deg {int((angle > 40).sum())}, over 45 deg {int((angle > 45).sum())}")
+    return np.degrees(np.angle(u)), np.abs(u)
+
+
+def norm_tail(t):
+    from math import erfc, sqrt
+    return 0.5 * erfc(t / sqrt(2))
+
+
+def twin_chain(chan_out, case):
+    """The floating-point receiver on the same channel, from the far end's arrival. The estimator stands in
+    for the frequency aid, which the twin lacks. Returns per polarization the transmitted index of its first
+    output symbol and its residual angles and magnitudes."""
+    from model import float_chain
+    from tb.scenario import TopSettings
+    s = TopSettings(**case["settings"])
+    cfg = float_chain.FloatConfig(p=32, cd_t2=s.cd_t2, ppm=s.ppm, cma_x=s.cma_x, cma_xy=s.cma_xy, kp=2.0 ** -5,
+                                  ki=2.0 ** -10, foe_en=True)
+    far = case.get("far_clocks") or 0
+    samples = 64 * ((chan_out.lanes["xi"].size - far * 2 * case["p"]) // 64)
+    lanes = {name: chan_out.lanes[name].ravel()[far * 2 * case["p"]:][:samples].reshape(-1, 64)
+             for name in channel.LANES}
+    z = float_chain.recover(type(chan_out)(**{**chan_out.__dict__, "lanes": lanes}), cfg)
+    result = []
+    for pol in range(2):
+        source, offset = float_chain.align(z[pol], chan_out.sym)
+        skip = TWIN_SETTLE
+        count = min(len(z[pol]), chan_out.sym.shape[1] - offset) - skip
+        sent = chan_out.sym[source][skip + offset:skip + offset + count]
+        angle, size = noise_summary(f"twin {'XY'[pol]}", z[pol][skip:skip + count], sent)
+        result.append((source, skip + offset, angle, size))
+    return result
+
+
+# REPORT
+def residual_degrees(z, s):
+    """Angle of z against the transmitted symbol, in degrees."""
+    return np.degrees(np.angle(z * np.conj(s)))
+
+
+def quarter_turns(degrees):
+    return np.round(np.asarray(degrees) / 90).astype(np.int64) % 4
+
+
+def loop_table(rows, tx, lane, rot_of):
+    print(" blk  loop  f(b) c/T    psi(b) deg  eps mean/max deg  A(b)  G/8P c/T  gate  run  idle  "
+          "quarter turns of lanes  pilot rot")
+    for row in rows:
+        p = len(row["eps"])
+        z = row["out"]
+        turns = quarter_turns(residual_degrees(z, tx[row["g"]]))
+        values, counts = np.unique(turns, return_counts=True)
+        mix = " ".join(f"{v}:{n}" for v, n in zip(values, counts))
+        eps_deg = row["eps"] * 360.0 / ANGLE
+        residual = row["average"] / 8 / p / ANGLE
+        mark = "<" if lane is not None and row is rows[-1 - WINDOW_AFTER] else " "
+        print(f"{row['g']:4d}{mark}{row['b']:5d}  {cpr.signed(row['f'], 42) / 2 ** 40:+.6f}  "
+              f"{((row['psi'] >> 24) % ANGLE) * 360 / ANGLE:9.2f}  {eps_deg.mean():+7.2f} {np.abs(eps_deg).max():6.2f}"
+              f"  {row['aid_sum']:+5d}  {residual:+.6f}  {'on ' if row['gate_after'] else 'off'}  {row['run']:3d} "
+              f"{row['idle']:5d}  {mix:22s}  {rot_of(row['g'])}")
+
+
+def lane_table(row, tx, lane, rot, float_phase):
+    z = row["out"]
+    y = row["inputs"][0] + 1j * row["inputs"][1]
+    residual = residual_degrees(z, tx[row["g"]])
+    print("lane  eps deg  phase deg  residual deg  quarter  pilot rot  decision  float residual deg")
+    for k in range(max(lane - 6, 0), min(lane + 4, len(residual))):
+        final = (residual[k] - 90 * rot[k] + 180) % 360 - 180
+        twin = None
+        if float_phase is not None:
+            zf = y[k] * np.exp(-2j * np.pi * float_phase[k] / ANGLE)
+            twin = float(residual_degrees(zf, tx[row["g"]][k]))
+        print(f"{k:4d}{'<' if k == lane else ' '} {row['eps'][k] * 360 / ANGLE:+7.2f}  "
+              f"{row['phase'][k] * 360 / ANGLE:9.2f}  {residual[k]:+11.2f}  {quarter_turns(residual[k]):7d}  "
+              f"{rot[k]:9d}  {'right' if abs(final) < 45 else 'WRONG'}    "
+              + ("" if twin is None else f"{twin:+8.2f}"))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    source = parser.add_mutually_exclusive_group(required=True)
+    source.add_argument("--record", help="record.npz of a recorded RTL run")
+    source.add_argument("--case", help="case file with the register outputs of a recorded run")
+    parser.add_argument("--p", type=int, default=32)
+    parser.add_argument("--settings", default="{}", help="TopSettings fields of the channel as JSON, with --record")
+    parser.add_argument("--far-clocks", type=int, help="ADC clocks of noise before the far end, with --record")
+    parser.add_argument("--extract", metavar="CASE", help="write the record's register outputs to a case file")
+    parser.add_argument("--target", default="", help="make target of the record, named in the case file")
+    parser.add_argument("--cycles", type=int, help="run a case this many cycles, longer than its record")
+    parser.add_argument("--offset", type=float, help="carrier offset of the channel in place of the case's")
+    parser.add_argument("--twin", action="store_true", help="also run the floating-point receiver on the channel")
+    args = parser.parse_args()
+
+    if args.extract:
+        extract_case(args.record, args.p, json.loads(args.settings), args.far_clocks, args.extract, args.target)
+        return
+    if args.case:
+        inputs, chan_out, case = case_inputs(args.case, args.cycles, args.offset)
+        p = case["p"]
+    else:
+        p = args.p
+        case = {"settings": json.loads(args.settings), "p": p, "far_clocks": args.far_clocks}
+        inputs = record_inputs(args.record, p)
+        chan_out = channel_from_case(case)
+
+    probe = CprProbe()
+    probe.install()
+    trace = {}
+    try:
+        lanes, epoch, cfgs, restart, coef = inputs
+        result = ChainModel(p).run(lanes, epoch, cfgs, restart=restart, coef=coef, trace=trace)
+    finally:
+        probe.remove()
+    beats = result["beats"]
+    print(f"P = {p}: {len(lanes)} cycles, {len(beats)} beats, timing restarts {trace['tl']['restarts']}")
+
+    # CPR output per global block, in the order the pilot unit takes it
+    for index, out in enumerate(trace["cpr"]):
+        for pol in range(2):
+            probe.pol(pol).blocks[index]["out"] = out[pol][0] + 1j * out[pol][1]
+    pilot_out = trace["pilot"]
+    found, first = wrong_symbols(beats, chan_out, p)
+    events = []
+    print(f"pilot lock held from beat {first // p}")
+    for pol, (offset, errors) in enumerate(found):
+        name = "XY"[pol]
+        if offset is None:
+            print(f"{name}: no unique alignment")
+            continue
+        print(f"{name}: output symbol i is transmitted symbol {offset} + i, {len(errors)} wrong symbols after lock")
+        rows = probe.pol(pol).blocks
+        tx = {r["g"]: chan_out.sym[pol][offset + r["g"] * p + np.arange(p)] for r in rows
+              if 0 <= offset + r["g"] * p and offset + (r["g"] + 1) * p <= chan_out.sym.shape[1]}
+
+        def rot_lanes(g):
+            if g >= len(pilot_out) or g not in tx:
+                return np.full(p, -1)
+            final = np.asarray(pilot_out[g]["xy"[pol]][0]) + 1j * np.asarray(pilot_out[g]["xy"[pol]][1])
+            before = rows[g]["out"]
+            return quarter_turns(residual_degrees(before, tx[g]) - residual_degrees(final, tx[g]))
+
+        def rot_text(g):
+            values = np.unique(rot_lanes(g))
+            return ",".join(str(v) for v in values)
+
+        print(f"{name}: DPLL clears and restarts at global blocks {probe.pol(pol).clears}")
+        settled = [g for g in tx if g >= first // p + SETTLE_BLOCKS]
+        if settled:
+            noise_summary(f"chain {name} from beat {settled[0]}", np.concatenate([rows[g]["out"] for g in settled]),
+                          np.concatenate([tx[g] for g in settled]))
+        if len(errors) > MAX_EVENTS:
+            print(f"{name}: more than {MAX_EVENTS} wrong symbols, no event tables")
+            errors = []
+        for symbol in errors:
+            g, lane = divmod(symbol, p)
+            print(f"\n{name}: wrong symbol {symbol}, beat {g} lane {lane}")
+            window = [r for r in rows if g - WINDOW_BEFORE <= r["g"] <= g + WINDOW_AFTER and r["g"] in tx]
+            loop_table(window, tx, lane, rot_text)
+            start = max(c for c in [0] + probe.pol(pol).clears if c <= g)
+            phase, freqs, gates = float_loop(rows[start:g + 1], p)
+            twin = phase[(g - start) * p:(g - start + 1) * p]
+            print(f"float twin from block {start}: frequency {freqs[-1]:+.6f} c/T, gate {'on' if gates[-1] else 'off'}")
+            lane_table(rows[g], tx, lane, rot_lanes(g), twin)
+            twin_turns = [quarter_turns(residual_degrees(
+                rows[b]["inputs"][0] + 1j * rows[b]["inputs"][1], tx[b]) - phase[(b - start) * p:(b - start + 1) * p]
+                * 360 / ANGLE) for b in range(max(start, g - WINDOW_BEFORE), g + 1) if b in tx]
+            print("float twin quarter turns per block: "
+                  + " ".join("".join(str(t) for t in np.unique(turns)) for turns in twin_turns))
+            events.append((pol, offset + symbol))
+
+    if args.twin:
+        print()
+        receivers = twin_chain(chan_out, case)
+        for pol, index in events:
+            for source, start, angle, size in receivers:
+                if source == pol and 0 <= index - start < len(angle):
+                    j = index - start
+                    print(f"twin at transmitted symbol {index} of {'XY'[pol]}: angle {angle[j]:+.2f} deg, magnitude "
+                          f"{size[j]:.3f}, neighbours " + " ".join(f"{a:+.1f}" for a in angle[max(j - 3, 0):j + 4]))
+
+
+if __name__ == "__main__":
+    main()
