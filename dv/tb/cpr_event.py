@@ -16,6 +16,7 @@ WINDOW_BEFORE = 12  # CPR blocks shown before the event block
 WINDOW_AFTER = 4
 SETTLE_BLOCKS = 50  # blocks after pilot lock that the noise statistics leave out
 MAX_EVENTS = 8
+SEGMENT = 100  # beats per decision SNR reading
 TWIN_SETTLE = 16000  # output symbols of the twin left out, its equalizer and estimator converge in them
 
 
@@ -228,10 +229,13 @@ def local_quarters(residual, span=257):
     return residual * np.exp(-0.5j * np.pi * np.argmax(votes, axis=0))
 
 
-def noise_summary(name, z, sent):
-    """Decision SNR and the tail of the component margins against a Gaussian of the same spread."""
+def error_vectors(z, sent):
     u = local_quarters(z * np.conj(sent) / np.abs(sent))
-    u = u / np.mean(u.real)
+    return u / np.mean(u.real)
+
+
+def noise_summary(name, u):
+    """Decision SNR and the tail of the component margins against a Gaussian of the same spread."""
     snr = 10 * np.log10(1 / np.mean(np.abs(u - 1) ** 2))
     w = u * np.exp(0.25j * np.pi)
     margin = np.concatenate((w.real, w.imag))
@@ -240,7 +244,14 @@ def noise_summary(name, z, sent):
     angle = np.degrees(np.abs(np.angle(u)))
     print(f"{name}: {len(u)} symbols, decision SNR {snr:.2f} dB, margin {mean / spread:.2f} sd, beyond 4/4.5/5 sd "
           f"(counted/Gaussian) {tail}, angle over 40 deg {int((angle > 40).sum())}, over 45 deg {int((angle > 45).sum())}")
-    return np.degrees(np.angle(u)), np.abs(u)
+    return u
+
+
+def segment_snr(rows, tx, start, end):
+    u = np.concatenate([rows[g]["out"] * np.conj(tx[g]) for g in range(start, end) if g in tx])
+    u = local_quarters(u / np.abs(u).mean())
+    u = u / np.mean(u.real)
+    return 10 * np.log10(1 / np.mean(np.abs(u - 1) ** 2))
 
 
 def norm_tail(t):
@@ -268,9 +279,35 @@ def twin_chain(chan_out, case):
         skip = TWIN_SETTLE
         count = min(len(z[pol]), chan_out.sym.shape[1] - offset) - skip
         sent = chan_out.sym[source][skip + offset:skip + offset + count]
-        angle, size = noise_summary(f"twin {'XY'[pol]}", z[pol][skip:skip + count], sent)
-        result.append((source, skip + offset, angle, size))
+        result.append((source, skip + offset, error_vectors(z[pol][skip:skip + count], sent)))
     return result
+
+
+def compare_receivers(name, chain, twin, events):
+    """Error vectors of both receivers on the symbols they share, and at each wrong symbol of the chain."""
+    (chain_start, chain_u), (twin_start, twin_u) = chain, twin
+    first, last = max(chain_start, twin_start), min(chain_start + len(chain_u), twin_start + len(twin_u))
+    if last <= first:
+        print(f"{name}: no symbols shared with the twin")
+        return
+    noise_summary(f"twin {name[0]} on them", twin_u[first - twin_start:last - twin_start])
+    chain_err = chain_u[first - chain_start:last - chain_start] - 1
+    twin_err = twin_u[first - twin_start:last - twin_start] - 1
+    diff = chain_err - twin_err
+    rms = np.sqrt(np.mean(np.abs(diff) ** 2))
+    corr = np.real(np.vdot(chain_err, twin_err)) / np.sqrt(np.vdot(chain_err, chain_err).real
+                                                           * np.vdot(twin_err, twin_err).real)
+    parts = np.concatenate((diff.real, diff.imag)) / (rms / np.sqrt(2))
+    print(f"{name}: {last - first} shared symbols, error rms chain {np.sqrt(np.mean(np.abs(chain_err) ** 2)):.3f}, "
+          f"twin {np.sqrt(np.mean(np.abs(twin_err) ** 2)):.3f}, correlation {corr:.3f}, chain minus twin rms {rms:.3f} "
+          f"(components beyond 4/5 sd {int((np.abs(parts) > 4).sum())}/{int((np.abs(parts) > 5).sum())}, Gaussian "
+          f"{2 * len(parts) * norm_tail(4):.1f}/{2 * len(parts) * norm_tail(5):.2f})")
+    for index in events:
+        k = index - first
+        if 0 <= k < len(diff):
+            print(f"  transmitted symbol {index}: angle chain {np.degrees(np.angle(chain_err[k] + 1)):+.1f} deg, "
+                  f"twin {np.degrees(np.angle(twin_err[k] + 1)):+.1f} deg, error |{abs(chain_err[k]):.3f}| and "
+                  f"|{abs(twin_err[k]):.3f}|, chain minus twin {abs(diff[k]) / rms:.2f} x rms")
 
 
 # REPORT
@@ -363,6 +400,7 @@ def main():
     pilot_out = trace["pilot"]
     found, first = wrong_symbols(beats, chan_out, p)
     events = []
+    chain_errors = [None, None]
     print(f"pilot lock held from beat {first // p}")
     for pol, (offset, errors) in enumerate(found):
         name = "XY"[pol]
@@ -388,8 +426,12 @@ def main():
         print(f"{name}: DPLL clears and restarts at global blocks {probe.pol(pol).clears}")
         settled = [g for g in tx if g >= first // p + SETTLE_BLOCKS]
         if settled:
-            noise_summary(f"chain {name} from beat {settled[0]}", np.concatenate([rows[g]["out"] for g in settled]),
-                          np.concatenate([tx[g] for g in settled]))
+            chain_u = error_vectors(np.concatenate([rows[g]["out"] for g in settled]),
+                                    np.concatenate([tx[g] for g in settled]))
+            noise_summary(f"chain {name} from beat {settled[0]}", chain_u)
+            chain_errors[pol] = (offset + settled[0] * p, chain_u)
+            print(f"chain {name} decision SNR by {SEGMENT} beats from beat {first // p}: " + " ".join(
+                f"{segment_snr(rows, tx, g, g + SEGMENT):.2f}" for g in range(first // p, max(tx) - SEGMENT + 2, SEGMENT)))
         if len(errors) > MAX_EVENTS:
             print(f"{name}: more than {MAX_EVENTS} wrong symbols, no event tables")
             errors = []
@@ -412,14 +454,10 @@ def main():
 
     if args.twin:
         print()
-        receivers = twin_chain(chan_out, case)
-        for pol, index in events:
-            for source, start, angle, size in receivers:
-                if source == pol and 0 <= index - start < len(angle):
-                    j = index - start
-                    print(f"twin at transmitted symbol {index} of {'XY'[pol]}: angle {angle[j]:+.2f} deg, magnitude "
-                          f"{size[j]:.3f}, neighbours " + " ".join(f"{a:+.1f}" for a in angle[max(j - 3, 0):j + 4]))
-
+        for source, start, twin_u in twin_chain(chan_out, case):
+            if chain_errors[source] is not None:
+                compare_receivers(f"{'XY'[source]} against the twin", chain_errors[source], (start, twin_u),
+                                  [index for pol, index in events if pol == source])
 
 if __name__ == "__main__":
     main()
