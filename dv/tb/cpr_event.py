@@ -53,34 +53,35 @@ class CprProbe:
                 trace.clears.append(probe.global_block.get(id(state), 0))
                 state._probe_b = 0
 
-        def block(state, re, im, next_re, next_im, cfg, next_mod=None):
+        def block(state, re, im, *args, **kwargs):
             if id(state) not in probe.pols:
                 probe.pols[id(state)] = PolTrace()
                 probe.order.append(id(state))
                 probe.global_block[id(state)] = 0
                 state._probe_b = 0
             state._probe_in = (np.asarray(re).copy(), np.asarray(im).copy())
-            phase = saved["block"](state, re, im, next_re, next_im, cfg, next_mod)
+            phase = saved["block"](state, re, im, *args, **kwargs)
             row = probe.pols[id(state)].blocks[-1]
-            row["phase"] = np.asarray(phase).copy()
+            row.update(phase=np.asarray(phase).copy(), average=state.average, gate_after=state.aid_on,
+                       run=state.run, idle=state.idle, increment=state.aid_hist[0])
             probe.global_block[id(state)] += 1
             return phase
 
         def dpll_phase(state, phi, cfg, ring=None):
             p = state.p
+            frac = getattr(state, "frac", 24)
             k = np.arange(p, dtype=np.int64)
-            g = state.f_hist[2] & cpr.MASK40
+            g = (state.f_hist[2] >> (frac - 24)) & cpr.MASK40
             c = ((((np.asarray(phi, dtype=np.int64) << 24) - k * g) & cpr.MASK40) >> 24) % QUARTER_UNITS
-            t = (c - (state.psi >> 24) % QUARTER_UNITS) % QUARTER_UNITS
+            t = (c - (state.psi >> frac) % QUARTER_UNITS) % QUARTER_UNITS
             eps = t - (1 << 13)  # QPSK form, a 16QAM middle-ring lane is not traced
             aid_sum = int(cpr.signed(np.diff(np.concatenate(([state.last_eps], eps))), cpr.W).sum())
-            before = {"f_prev": state.f_hist[0], "psi": state.psi, "gate": state.aid_on, "clear_at": state.clear_at}
+            before = {"psi": (state.psi >> frac) % ANGLE, "gate": state.aid_on}
             lanes = saved["dpll_phase"](state, phi, cfg, ring)
             probe.pols[id(state)].blocks.append(dict(
-                before, b=state._probe_b, g=probe.global_block[id(state)], f=state.f_hist[0],
-                psi_next=state.psi, eps=eps, aid_sum=aid_sum, average=state.average, gate_after=state.aid_on,
-                run=state.run, idle=state.idle, increment=state.aid_hist[0], cfg=dict(cfg), phi=np.asarray(phi),
-                inputs=state._probe_in))
+                before, b=state._probe_b, g=probe.global_block[id(state)],
+                f=int(cpr.signed(state.f_hist[0], 16 + frac + 2)) / 2 ** (16 + frac), eps=eps, aid_sum=aid_sum,
+                cfg=dict(cfg), inputs=state._probe_in))
             state._probe_b += 1
             return lanes
 
@@ -332,8 +333,8 @@ def loop_table(rows, tx, lane, rot_of):
         eps_deg = row["eps"] * 360.0 / ANGLE
         residual = row["average"] / 8 / p / ANGLE
         mark = "<" if lane is not None and row is rows[-1 - WINDOW_AFTER] else " "
-        print(f"{row['g']:4d}{mark}{row['b']:5d}  {cpr.signed(row['f'], 42) / 2 ** 40:+.6f}  "
-              f"{((row['psi'] >> 24) % ANGLE) * 360 / ANGLE:9.2f}  {eps_deg.mean():+7.2f} {np.abs(eps_deg).max():6.2f}"
+        print(f"{row['g']:4d}{mark}{row['b']:5d}  {row['f']:+.6f}  "
+              f"{row['psi'] * 360 / ANGLE:9.2f}  {eps_deg.mean():+7.2f} {np.abs(eps_deg).max():6.2f}"
               f"  {row['aid_sum']:+5d}  {residual:+.6f}  {'on ' if row['gate_after'] else 'off'}  {row['run']:3d} "
               f"{row['idle']:5d}  {mix:22s}  {rot_of(row['g'])}")
 
