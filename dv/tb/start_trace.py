@@ -4,7 +4,7 @@ from dataclasses import replace
 import numpy as np
 
 from chan import channel
-from model import cpr
+from model import cpr, dpll_float
 from model.chain import ChainModel
 from tb import ber, startup
 
@@ -14,35 +14,72 @@ MOD_SLOTS = {"qpsk": 2, "16qam": 4}
 
 # CPR STATE PER BLOCK
 class GateProbe:
-    """Records the aid gate, lock bit and frequency of each polarization after every CPR block.
+    """Records the aid gate, lock bit and frequency of each polarization after every CPR block, with the
+    block's input symbols and configuration, and the blocks at which a restart cleared the unit.
 
-    It wraps the public block method alone, so it follows either form of the CPR model.
+    It wraps the public block and clear methods alone, so it follows either form of the CPR model.
     """
 
     def __init__(self):
         self.rows = {}
+        self.inputs = {}
+        self.clears = {}
         self.order = []
         self._saved = None
 
     def install(self):
         probe = self
-        self._saved = cpr.CprPolarization.block
+        cls = cpr.CprPolarization
+        self._saved = (cls.block, cls.clear)
 
-        def block(state, *args, **kwargs):
-            phase = probe._saved(state, *args, **kwargs)
+        def block(state, re, im, next_re, next_im, cfg, *args, **kwargs):
+            phase = probe._saved[0](state, re, im, next_re, next_im, cfg, *args, **kwargs)
             if id(state) not in probe.rows:
                 probe.rows[id(state)] = []
+                probe.inputs[id(state)] = []
                 probe.order.append(id(state))
             probe.rows[id(state)].append((kwargs.get("cycle"), bool(state.lock), state.freq, getattr(state, "idle", 0)))
+            probe.inputs[id(state)].append((np.asarray(re).copy(), np.asarray(im).copy(), dict(cfg)))
             return phase
 
-        cpr.CprPolarization.block = block
+        def clear(state):
+            probe._saved[1](state)
+            probe.clears.setdefault(id(state), []).append(len(probe.rows.get(id(state), [])))
+
+        cls.block = block
+        cls.clear = clear
 
     def remove(self):
-        cpr.CprPolarization.block = self._saved
+        cpr.CprPolarization.block, cpr.CprPolarization.clear = self._saved
 
     def pol(self, index):
         return self.rows[self.order[index]] if index < len(self.order) else []
+
+    def float_loop(self, index, mod):
+        """The float parallel DPLL with the aid of the same settings on this polarization's CPR input
+        symbols from its latest restart on: gate after every block, frequency and decision SNR per window."""
+        key = self.order[index]
+        start = max([0] + [c for c in self.clears.get(key, []) if c < len(self.inputs[key])])
+        blocks = self.inputs[key][start:]
+        cfg = blocks[-1][2]
+        p = len(blocks[0][0])
+        re = np.concatenate([b[0] for b in blocks])
+        im = np.concatenate([b[1] for b in blocks])
+        settings = dict(shift=cfg["aid_shift"], thresh=cfg["aid_thresh"] / 2 ** 20, count=cfg["aid_count"],
+                        lag=cpr.AID_DELAY, nolock=cfg["nolock_blocks"])
+        if "reopen_thresh" in cfg:
+            settings.update(reopen_thresh=cfg["reopen_thresh"] / 2 ** 20, reopen_shift=cfg["reopen_shift"],
+                            reopen_count=cfg["reopen_count"])
+        aid = dpll_float.Aid(**settings) if cfg["aid_en"] else None
+        middle = cpr.rings(re, im, 1) == cpr.MIDDLE if mod != "qpsk" else None
+        freqs, gates = [], []
+        m_bits = (p - 1).bit_length()
+        phase = dpll_float.parallel_dpll(np.angle(re + 1j * im), p, 2.0 ** -cfg["kp_shift"],
+                                         2.0 ** -cfg["ki_shift"] * p / 2 ** m_bits, l=2 if cfg["l2"] else 1,
+                                         ramp_lag=3, aid=aid, freqs_out=freqs, gate_out=gates, middle=middle)
+        z = (re + 1j * im) * np.exp(-1j * phase)
+        snr = [ber.decision_snr(z[n * p:(n + SNR_WINDOW) * p], mod, 512.0) for n in range(0, len(blocks), SNR_WINDOW)]
+        return start, np.array(gates), np.array(freqs) / (2 * np.pi), snr
 
 
 # RUNS
@@ -65,6 +102,10 @@ def run(args, seed):
             lanes = np.stack([chan_out.lanes[name] for name in channel.LANES], axis=1)
             mod = startup.MOD_QPSK if args.mod == "qpsk" else startup.MOD_16QAM
             fields = startup.bring_up_fields(args.p, mod, s.spacing)
+            for item in args.set:
+                name, value = item.split("=")
+                unit, field = name.split(".")
+                fields[unit][field] = int(value, 0)
             epoch, cfgs, restart, coef = startup.register_outputs(args.p, s.cd_t2, s.ppm, fields, s.blocks)
             trace = {}
             beats = ChainModel(args.p).run(lanes, epoch, cfgs, restart=restart, coef=coef, trace=trace)["beats"]
@@ -115,9 +156,9 @@ def report(args, seed):
     for start in range(0, len(trace["eq"]), SNR_WINDOW):
         outs = [r["out"] for r in trace["eq"][start:start + SNR_WINDOW] if r["valid"] and "out" in r]
         if outs:
-            z = np.concatenate([np.asarray(o[0][0]) + 1j * np.asarray(o[0][1]) for o in outs])
-            quality.append(f"{ring_snr(z, args.mod):.1f}")
-    print(f"  equalizer X modulus SNR per {SNR_WINDOW} clocks (dB): {' '.join(quality)}")
+            z = [np.concatenate([np.asarray(o[pol][0]) + 1j * np.asarray(o[pol][1]) for o in outs]) for pol in (0, 1)]
+            quality.append(f"{ring_snr(z[0], args.mod):.1f}/{ring_snr(z[1], args.mod):.1f}")
+    print(f"  equalizer X/Y modulus SNR per {SNR_WINDOW} clocks (dB): {' '.join(quality)}")
 
     # carrier recovery
     for pol in range(2):
@@ -131,17 +172,35 @@ def report(args, seed):
         print(f"  CPR {'XY'[pol]}: lock bit changes (cycle, lock) {gate[1:12]}{' ...' if len(gate) > 12 else ''} "
               f"({len(gate) - 1} in all), frequency in the last {len(tail)} blocks {tail.mean():+.5f} "
               f"+- {tail.std():.5f} c/T, channel offset {s.freq_offset:+.5f}")
+        steps = range(0, len(freqs), SNR_WINDOW)
+        print(f"  CPR {'XY'[pol]} frequency per {SNR_WINDOW} blocks, mean and spread (1e-3 c/T): " + " ".join(
+            f"{1e3 * freqs[n:n + SNR_WINDOW].mean():+.2f}/{1e3 * freqs[n:n + SNR_WINDOW].std():.2f}" for n in steps))
+
+    # float loop on the same CPR input
+    if args.float_cpr:
+        for pol in range(2):
+            start, gates, freqs, snr = probe.float_loop(pol, args.mod)
+            closed = np.flatnonzero(~gates)
+            changes_after = int(np.sum(gates[closed[0] + 1:] != gates[closed[0]:-1])) if closed.size else None
+            print(f"  float CPR {'XY'[pol]} from block {start}: gate first closed at block "
+                  f"{start + closed[0] if closed.size else None}, {changes_after} changes after it, frequency per "
+                  f"{SNR_WINDOW} blocks (1e-3 c/T): " + " ".join(
+                      f"{1e3 * freqs[n:n + SNR_WINDOW].mean():+.2f}/{1e3 * freqs[n:n + SNR_WINDOW].std():.2f}"
+                      for n in range(0, len(freqs), SNR_WINDOW)))
+            print(f"  float CPR {'XY'[pol]} decision SNR per {SNR_WINDOW} blocks (dB): "
+                  + " ".join(f"{v:.1f}" for v in snr))
 
     # pilot lock and decisions
     lock_bits = np.array([(b["tuser"] >> (2 * p + 2)) & 3 for b in beats])
     beat_cycles = [b["cycle"] for b in beats]
     print(f"  pilot lock changes (cycle, bits): {changes(lock_bits.tolist(), beat_cycles)[:12]}")
-    decisions = []
-    for start in range(0, len(trace["pilot"]), SNR_WINDOW):
-        part = trace["pilot"][start:start + SNR_WINDOW]
-        z = np.concatenate([np.asarray(r["x"][0]) + 1j * np.asarray(r["x"][1]) for r in part])
-        decisions.append(f"{ber.decision_snr(z, args.mod, 512.0):.1f}")
-    print(f"  carrier-recovered X decision SNR per {SNR_WINDOW} blocks (dB): {' '.join(decisions)}")
+    for pol in "xy":
+        decisions = []
+        for start in range(0, len(trace["pilot"]), SNR_WINDOW):
+            part = trace["pilot"][start:start + SNR_WINDOW]
+            z = np.concatenate([np.asarray(r[pol][0]) + 1j * np.asarray(r[pol][1]) for r in part])
+            decisions.append(f"{ber.decision_snr(z, args.mod, 512.0):.1f}")
+        print(f"  carrier-recovered {pol.upper()} decision SNR per {SNR_WINDOW} blocks (dB): {' '.join(decisions)}")
 
 
 def main():
@@ -153,6 +212,9 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", required=True)
     parser.add_argument("--blocks", type=int, default=5000)
     parser.add_argument("--cd", type=float, default=4.0, help="dispersion beta2*L in T^2, start-up runs")
+    parser.add_argument("--float-cpr", action="store_true", help="also run the float DPLL on the CPR input")
+    parser.add_argument("--set", action="append", default=[], metavar="UNIT.FIELD=VALUE",
+                        help="unit field after the bring-up writes, start-up runs (cpr.aid_en=0)")
     args = parser.parse_args()
     for seed in args.seeds:
         report(args, seed)
