@@ -1,4 +1,4 @@
-# Recorded runs of the +0.1/T capture scenarios, replayed on the chain model (long, about 20 minutes each)
+# Recorded runs of the +0.1/T capture scenarios, replayed on the chain model (long, 7 to 15 minutes each)
 LONG_TESTS += top_offset_record96 top_noise_record
 top_offset_record96_TOP := svl_top
 top_offset_record96_MODULE := test_top_offset_record
@@ -8,7 +8,7 @@ top_noise_record_MODULE := test_top_noise_record
 top_noise_record_PARAMS := P=32
 
 # Wrong symbols of both recorded runs on the chain model from their case files, with the loop state around
-# each one and the floating-point receiver on the same channel (about 3 minutes, no simulator)
+# each one and the floating-point receiver on the same channel (about 5 minutes, no simulator)
 .PHONY: cpr-event
 cpr-event:
 	PYTHONPATH=dv:dv/tests $(PYTHON) -m tb.cpr_event --case dv/tests/cases/cpr_event_offset96.json --twin
