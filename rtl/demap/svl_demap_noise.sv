@@ -130,7 +130,8 @@ module svl_demap_noise
   logic       full_c_q;
   logic [3:0] shift_a_q;
   logic [3:0] shift_b_q;
-  logic [3:0] shift_c_q;
+  (* keep *)logic [3:0] shift_c_q;
+  (* keep *)logic [3:0] shift_sig_q;  // copy of shift_c_q for the symbol power
 
   // DECISION ERROR AND SYMBOL POWER
   function automatic logic signed [ERR_W-1:0] decision(logic signed [SYM_W-1:0] value, logic inner,
@@ -201,17 +202,28 @@ module svl_demap_noise
   end
 
   // LEAKY AVERAGES
+  // a + ((m - a) >>> s) is formed as a - (a >> s) + (m >> s) - borrow, where the borrow is
+  // set when the low s bits of m are below those of a. Both sums are built and the borrow
+  // only selects one, so the loop through a holds a single carry chain. The result is
+  // the same.
   logic [NOISE_W-1:0] noise_d, noise_q;
   logic [SIGNAL_W-1:0] signal_d, signal_q;
-  logic signed [ NOISE_W:0] delta;
-  logic signed [SIGNAL_W:0] sig_delta;
 
-  always_comb begin
-    delta = $signed({1'b0, mean_q, FRAC'(0)}) - $signed({1'b0, noise_q});
-    noise_d = NOISE_W'($signed({1'b0, noise_q}) + (delta >>> shift_c_q));
-    sig_delta = $signed({1'b0, sig_mean_q, SIGNAL_FRAC'(0)}) - $signed({1'b0, signal_q});
-    signal_d = SIGNAL_W'($signed({1'b0, signal_q}) + (sig_delta >>> shift_c_q));
-  end
+  function automatic logic [NOISE_W-1:0] leak(logic [NOISE_W-1:0] average,
+                                              logic [NOISE_W-1:0] target, logic [3:0] shift);
+    logic [NOISE_W-1:0] mask;
+    logic [NOISE_W-1:0] less;
+    logic [NOISE_W-1:0] more;
+    mask = ~(NOISE_W'('1) << shift);
+    less = average + ~(average >> shift) + (target >> shift);
+    more = average + ~(average >> shift) + (target >> shift) + NOISE_W'(1);
+    return ((target & mask) < (average & mask)) ? less : more;
+  endfunction
+
+  assign noise_d = leak(noise_q, NOISE_W'({mean_q, FRAC'(0)}), shift_c_q);
+  assign signal_d = SIGNAL_W'(leak(
+      NOISE_W'(signal_q), NOISE_W'({sig_mean_q, SIGNAL_FRAC'(0)}), shift_sig_q
+  ));
 
   // NORMALIZE AND TABLE
   logic [EXP_W-1:0] exp_d, exp_q;
@@ -254,6 +266,7 @@ module svl_demap_noise
       shift_a_q <= '0;
       shift_b_q <= '0;
       shift_c_q <= '0;
+      shift_sig_q <= '0;
       noise_q <= NOISE_START;
       signal_q <= SIGNAL_START;
       recip_q <= RECIP_START;
@@ -270,12 +283,13 @@ module svl_demap_noise
       recip_qam_q <= RECIP_QAM[0];
       exp_q <= EXP_START;
     end else if (valid_i) begin
-      full_a_q  <= 1'b1;
-      full_b_q  <= full_a_q;
-      full_c_q  <= full_b_q;
+      full_a_q <= 1'b1;
+      full_b_q <= full_a_q;
+      full_c_q <= full_b_q;
       shift_a_q <= shift_i;
       shift_b_q <= shift_a_q;
       shift_c_q <= shift_b_q;
+      shift_sig_q <= shift_b_q;
       if (full_c_q) begin
         noise_q  <= noise_d;
         signal_q <= signal_d;
