@@ -302,11 +302,12 @@ them without adding them to the total.
    * - every other unit and the glue
      - whole
 
-All rows below were run on ``807081d`` with
-``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``. ``svl_cpr`` was being changed in
-another build at the time, so its rows were not run on this source and the
-total leaves it out. Its last figures at P = 96 are in Carrier recovery at
-P = 96. Area is the cell area in square micrometres.
+All rows below were run with ``make synth P=96 SYNTH_ELSEWHERE=svl_cpr`` on
+``807081d``, and the rows of ``svl_demap`` and the glue on ``e1f9d79``.
+``svl_cpr`` was being changed in another build at the time, so its rows were
+not run on this source and the total leaves it out. Its last figures at
+P = 96 are in Carrier recovery at P = 96. Area is the cell area in square
+micrometres.
 
 .. list-table:: Units at P = 96
    :header-rows: 1
@@ -392,12 +393,12 @@ P = 96. Area is the cell area in square micrometres.
      - ``g_pol[1].u_search.found_off_o[0]`` to ``g_pol[1].u_lock.window_count_q[5]``
      - ``make synth-part P=96 RUN=svl_pilot``
    * - ``svl_demap``
-     - 549,220 (53,865)
+     - 546,664 (53,873)
      - 105
-     - 85,967
-     - -30 ps
-     - +3 ps
-     - ``g_noise[1].u_noise.signal_q[1]`` to ``g_noise[1].u_noise.signal_q[27]``
+     - 85,941
+     - +26 ps
+     - +106 ps
+     - ``g_noise[1].u_noise.shift_c_q[3]`` to ``g_noise[1].u_noise.noise_q[30]``
      - ``make synth-part P=96 RUN=svl_demap``
    * - ``svl_regs``
      - 4,153 (1,086)
@@ -424,24 +425,18 @@ P = 96. Area is the cell area in square micrometres.
      - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
      - ``make synth-part P=96 RUN=glue``
    * - total without ``svl_cpr``
-     - 18,977,586 (2,584,871)
+     - 18,975,030 (2,584,879)
      - 208
-     - 2,856,212
-     - -30 ps
+     - 2,856,186
+     - +26 ps
      -
      -
      - ``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``
 
-Without ``svl_cpr`` the large build adds up to 18,977,586 cells
-(2,584,871 registers), 208 register file macros and
-2,856,212 square micrometres. Every row meets the clock by the report slack
-but one.
-
-- ``svl_demap``: -30 ps in the leaky average of the noise estimator
-  (``g_noise[1].u_noise.signal_q[1]`` to ``signal_q[27]``), a ripple carry
-  chain over the accumulator. The demapper's RTL has not changed since
-  ``784763d``, which gave +33 ps (see Pilot and demapper at P = 96). The
-  demapper is outside the equalizer and CD work, so it is left as it is.
+Without ``svl_cpr`` the large build adds up to 18,975,030 cells
+(2,584,879 registers), 208 register file macros and 2,856,186 square
+micrometres. Every row meets the clock by the report slack. The tightest are
+``svl_demap`` (+26 ps) and the equalizer's filter lane group (+29 ps).
 
 ``svl_fe``, ``svl_interp``, ``svl_foe`` and ``svl_pilot`` give the same
 cell counts and slacks as their earlier runs in this document. ``svl_cd`` is
@@ -661,6 +656,32 @@ to spare, on a coefficient copy into a high-byte product, and the
 Note that the paths from the boxed FFTs into the products start at the tool's
 guess of 0.4 of the period, and none of them is among the 20 worst ends.
 
+Leaky averages of the demapper
+------------------------------
+
+The bottom-up build first ran ``svl_demap`` on the RTL of ``784763d``, which
+had given +33 ps, and it missed by 30 ps (``g_noise[1].u_noise.signal_q[1]``
+to ``signal_q[27]``, ``make synth-part P=96 RUN=svl_demap``). The leaky
+average ``a + ((m - a) >>> s)`` of the noise estimator updates in one cycle
+with every valid block, and synthesis built the subtract and the add as two
+ripple chains with the shifter between them.
+
+- The update was written as ``a - (a >> s) + (m >> s) - borrow``, with the
+  borrow set when the low ``s`` bits of ``m`` are below those of ``a``. This
+  gave -76 ps, because the compare for the borrow now came first, behind
+  ``shift_c_q`` with 113 loads, and fed the carry into the chain.
+- Both sums, with and without the borrow, are now formed and the borrow only
+  selects one, and the symbol power average has its own copy of the shift.
+  The demapper then meets the clock with 26 ps to spare, still on the noise
+  average (``shift_c_q[3]`` to ``noise_q[30]``).
+
+The results are unchanged. At P = 32 the unit still meets the clock, but with
+2 ps to spare against 43 ps on ``1299b80``, on the same path
+(``g_noise[0].u_noise.shift_c_q[2]`` to ``noise_q[30]``,
+``make synth-unit UNIT=svl_demap P=32``). The first form had given +216 ps
+there. Synthesis builds these chains differently from run to run, so the
+margin of this loop at either build is small.
+
 Carrier recovery at P = 96
 --------------------------
 
@@ -804,11 +825,11 @@ its own netlist, so the figures hold for that run only.
      - +419 ps
      - ``g_pol[1].u_search.pair_run_q[207]`` to ``g_pol[1].u_search.found_o``
      - ``make synth-unit UNIT=svl_pilot P=32``
-   * - ``svl_demap`` (``1299b80``)
-     - 183,250 (18,747), 35 macros
-     - +43 ps
-     - +51 ps
-     - ``g_noise[0].u_noise.signal_q[0]`` to ``g_noise[0].u_noise.signal_q[27]``
+   * - ``svl_demap`` (``e1f9d79``)
+     - 184,327 (18,756), 35 macros
+     - +2 ps
+     - +54 ps
+     - ``g_noise[0].u_noise.shift_c_q[2]`` to ``g_noise[0].u_noise.noise_q[30]``
      - ``make synth-unit UNIT=svl_demap P=32``
    * - ``svl_regs``
      - 3,711 (962)
@@ -829,7 +850,7 @@ its own netlist, so the figures hold for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,994,876 cells, 1,264,075 of them
+The units and the glue add up to 7,995,953 cells, 1,264,084 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
@@ -895,8 +916,8 @@ Pilot and demapper at P = 96
 
 Both meet the clock. The pilot figure is from ``8b67b09`` and the demapper
 figure from ``784763d``. Run again in the bottom-up build on the same
-demapper RTL (see Whole design at P = 96), the demapper misses by 30 ps in
-the leaky average.
+demapper RTL, the demapper missed by 30 ps in the leaky average (see Leaky
+averages of the demapper).
 
 The lock state machine of ``svl_pilot`` handles up to three pilots of a block
 in one cycle at P = 96. It missed by 171 ps while each pilot sat behind the
