@@ -136,19 +136,29 @@ Number formats
      - 16-bit binary angle, 2^16 = 2*pi
    * - wrapped lane error ``eps``
      - signed, 16-bit angle units, in [-2^13, 2^13)
-   * - loop phase ``psi``, frequency ``f``
-     - 40 bits, 16 integer and 24 fraction bits of the 16-bit angle, taken
-       modulo 2^40
+   * - loop phase ``psi``, lane phase ``w``, block frequency ``u``
+     - 16 integer and F fraction bits of the 16-bit angle, taken modulo
+       2^(16+F)
+   * - frequency ``f``
+     - signed, F fraction bits, 79 bits
    * - integral error sum ``D``
-     - signed, 16-bit angle units with 16 fraction bits, 48 bits
-   * - stored frequency ``f``
-     - signed, the format of ``psi``, 42 bits
+     - signed, 16 fraction bits, ``|D| < 2^46``, held as a carry-save pair
+       modulo 2^79
+   * - ramp frequency ``g``
+     - 24 fraction bits, taken modulo 2^40
+   * - ramp correction ``delta``
+     - signed, 8 fraction bits, 24 bits
    * - aid block sum ``A``
      - signed, 16-bit angle units, ``|A| <= P * 2^13``
    * - aid average ``G``
      - signed, ``A`` units with 3 fraction bits, 24 bits
    * - aid increment ``a``
-     - signed, the format of ``f``, 40 bits
+     - signed, 24 fraction bits, 40 bits
+
+``M = ceil(log2(P))`` is 5 in the small build and 7 in the large. The loop
+carries ``F = 47 + M`` fraction bits (52 and 54), which are the 16 fraction
+bits of ``D`` plus the largest integral shift (``ki_shift`` 31 and M). The
+aid increment needs at most 24 of them.
 
 ``rsat(v, s, w)`` denotes round half up by s bits followed by saturation to w
 signed bits, ``(v + 2^(s-1)) >> s`` with an arithmetic shift. ``>>`` on a
@@ -313,37 +323,41 @@ Parallel DPLL
 
 The DPLL works on ``phi_k = (theta_k - vv_k) mod 2^16``. Block b uses the
 state ``psi(b)`` (block-start phase, proportional and integral parts together)
-and ``f(b)`` (integral frequency per symbol), and forms:
+and ``f(b-1)`` (integral frequency per symbol), and forms:
 
-1. Frequency. ``f(b) = f(b-1) + j(b) + a(b-5)``, taken exactly, with the
-   integral step ``j(b) = sign40(step(D(b-l)) mod 2^40)`` and the aid
-   increment ``a`` of the block five blocks earlier (see Frequency aid).
-   ``step(D) = D >> s`` for ``s = ki_shift + M - 8 >= 0`` and ``D << -s``
-   otherwise. ``M = ceil(log2(P))`` (5 in the small build, 7 in the large), so
-   ``Ki = 2^-ki_shift`` acts on the block mean in the small build. Limit:
-   when ``f(b-1) >= 2^37``, a ``j(b)`` or ``a(b-5)`` that is not negative is
-   replaced by 0, and when ``f(b-1) < -2^37``, a negative one is replaced by
-   0. The frequency therefore stops at the first value at or beyond
-   +/-1/(8T) and never wraps. ``u(b) = f(b) mod 2^40`` is the frequency that
-   steps 7 and 8 use.
+1. Frequency. The stored frequency enters the update clamped to the limit
+   2^(F+13), which is 1/(8T):
+
+   - ``fc = 2^(F+13)`` when ``f(b-1) >= 2^(F+13)``,
+   - ``fc = -2^(F+13)`` when ``f(b-1) < -2^(F+13)``,
+   - ``fc = f(b-1)`` otherwise.
+
+   Then ``f(b) = fc + j(b) + a(b-5) * 2^(F-24)``, exact, with the integral
+   step ``j(b) = D(b-l) * 2^(31 - ki_shift)`` and the aid increment ``a`` of
+   the block five blocks earlier (see Frequency aid). ``u(b) = f(b) mod
+   2^(16+F)`` is the frequency of block b, which steps 7 and 8 use.
 2. Ramp. ``c_k = (((phi_k * 2^24 - k * g) mod 2^40) >> 24) mod 2^14`` with the
-   ramp frequency ``g = f(b-3) mod 2^40``.
-3. Lane errors. With ``p = (psi(b) >> 24) mod 2^14`` and
+   ramp frequency ``g = (f(b-3) >> (F-24)) mod 2^40``.
+3. Lane errors. With ``p = (psi(b) >> F) mod 2^14`` and
    ``t_k = (c_k - p) mod 2^14``, ``eps_k = t_k - 2^13`` for an inner or outer
    symbol. For a middle-ring symbol ``eps_k = t_k - 3356`` when
    ``t_k < 2^13`` and ``eps_k = t_k - 13028`` otherwise.
-4. Ramp correction. ``delta = ((f(b-1) - f(b-3)) >> 16) mod 2^24``, read as
-   a signed 24-bit value with 8 fraction bits.
+4. Ramp correction. ``delta = ((f(b-1) - f(b-3)) >> (F-8)) mod 2^24``, read
+   as a signed 24-bit value with 8 fraction bits.
 5. Sums. ``S = sum_k eps_k``, ``T = sum_k (P-1-k) * eps_k`` and
    ``S8 = S * 2^8 - (P*(P-1)/2) * delta``.
 6. Integral sum. ``D(b) = S8 * 2^8 - T * 2^(16 - kp_shift)``, exact, with 16
    fraction bits.
 7. Next block-start phase.
-   ``psi(b+1) = (psi(b) + S8 * 2^(16 - kp_shift) + P * u(b)) mod 2^40``.
+   ``psi(b+1) = (psi(b) + S8 * 2^(F - 8 - kp_shift) + P * u(b)) mod 2^(16+F)``.
 8. Lane phase. With ``pre_m = eps_0 + ... + eps_m`` and
    ``pre8_m = pre_m * 2^8 - (m*(m+1)/2) * delta``,
-   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + m * u(b)) mod 2^40``,
-   and the DPLL phase of lane m is ``w_m >> 24``.
+   ``w_m = (psi(b) + pre8_m * 2^(F - 8 - kp_shift) + m * u(b)) mod 2^(16+F)``,
+   and the DPLL phase of lane m is ``w_m >> F``.
+
+In angle units the step of step 1 is ``Ki * D / 2^M`` with
+``Ki = 2^-ki_shift``, so Ki acts on the block mean in the small build and on
+0.75 times it in the large. No step divides by P.
 
 The middle ring has two points in every quarter turn, at pi/4 -/+ atan(1/2).
 With ``H = 4836 = round(2^14 * atan(1/2) / (pi/2))`` they sit at
@@ -354,12 +368,19 @@ wrap, so the detector keeps the period pi/2 of the QPSK one.
 
 ``kp_shift``, ``ki_shift`` and l are those of block b. With l = 1, block b
 uses the integral sums of every block up to b - 1, and with l = 2 up to b - 2.
-A change of l between epochs uses one ``D`` twice or skips one. A block with
-``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
-Its lane errors are still formed by steps 2 and 3 from ``psi(b)`` and
-``f(b-3)``, and the frequency aid processes it like any other block.
-``D`` is held in 48 bits, two's complement, and cannot overflow. ``f`` stays
-within 41 bits.
+The small build runs at l = 1 (L = 32). Both builds accept l = 2, and the
+large build may run at it. A change of l between epochs uses one ``D`` twice
+or skips one. A block with ``dpll_en`` low has DPLL phase zero and sets
+``f(b) = D(b) = psi(b+1) = 0``. Its lane errors are still formed by steps 2
+and 3 from ``psi(b)`` and ``f(b-3)``, and the frequency aid processes it like
+any other block.
+
+The clamp reads only the stored frequency, so it is decided from the top bits
+of its register, and the sign of the new step plays no part. A frequency
+beyond the limit therefore moves from the limit itself at the next update.
+It can pass the limit by one step and one aid increment at most. With
+``|D| < 2^46`` a step is below 2^77 and an aid increment at most 2^(F+13), so
+``f`` stays below 2^78 in magnitude and never wraps in its 79 bits.
 
 ``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
 against it, and lane m lies m symbols later. Step 8 therefore adds
@@ -381,7 +402,7 @@ lane low bits ``c_k`` and their sums are formed two cycles ahead of the loop
 cycle. The correction of steps 4, 5 and 8 then moves the errors linearly
 (without a new wrap) to the frequency of the previous block. Only the newest
 integral step is missing from the errors of a block. It still enters its
-phase through ``f(b)``. The floating-point model below gives the cost of this
+phase through ``u(b)``. The floating-point model below gives the cost of this
 ramp.
 
 The proportional loop closes in one cycle in compare-and-count form. Each
@@ -408,11 +429,17 @@ the integral sum takes the lane terms
 middle-ring lanes only) and the same terms times ``P-1-k`` from carry-save
 trees. Products by P and by ``P*(P-1)/2`` are split into shifted operands in
 the same way, subtracted terms enter as complements, and every Kp shift amount
-is registered a cycle ahead.
+is registered a cycle ahead. The integral phase is folded into ``psi``, so it
+is part of the common compare threshold and never a per-lane term.
 
-The integral sum of a block is formed in its own loop cycle, and the next
-loop cycle adds its step. The integral phase is folded into ``psi``, so it is
-part of the common compare threshold and never a per-lane term.
+The integral sum is never carry-propagated. It is formed from the
+compare-and-count lane terms and the correction of step 4, which holds no part
+of the newest step, so it always has 16 fraction bits, and the loop cycle
+registers it as a carry-save pair. The step ``2^(31 - ki_shift)`` is a left
+shift into the F fraction bits of the frequency, so each half of the pair is
+shifted on its own and no bit is dropped. Every sum that takes the two halves
+as operands thus gives exactly the result that ``D`` itself would, and the
+split of ``D`` between the halves is not visible.
 
 Frequency aid
 -------------
@@ -476,46 +503,106 @@ single-block wraps from reaching the gate.
 Integral path by cycle
 ----------------------
 
-Both builds use the same schedule. The products by P, by ``P*(P-1)/2`` and
-by m are one shifted operand per set bit (P = 32 is one operand, P = 96
-two). The cycles are those of the timing table for block b.
+Both builds use the same schedule. They differ only in their widths and in
+how many shifted operands a constant product takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - P = 32
+     - P = 96
+   * - M, F
+     - 5, 52
+     - 7, 54
+   * - ``psi``, ``u``, lane ramp (bits)
+     - 68
+     - 70
+   * - ``f`` and the pair of ``D`` (bits)
+     - 79
+     - 79
+   * - operands of ``P * x``
+     - 1 (``x << 5``)
+     - 2 (``x << 6``, ``x << 5``)
+   * - ``P*(P-1)/2``
+     - 496
+     - 4560
+   * - lane groups, 8 lanes each
+     - 4
+     - 12
+   * - l
+     - 1 (L = 32)
+     - 1 or 2 (L = 96 or 192)
+
+Cycle c below starts from the registers of row c of the timing table and ends
+in those of row c + 1, so the loop cycle 30 starts from the low-bit sums and
+ends in the lane errors. The rows are those of block b. A register that feeds
+a whole block (the pair, ``f``, ``a``, ``psi``, ``delta`` and the Kp shift)
+is copied once per lane group, and each group reads its own copy.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
      - integral path
+   * - 27
+     - The ramp copies take ``g = (f(b-3) >> (F-24)) mod 2^40``. This is the
+       frequency of the loop cycle running in the same cycle when blocks b - 3
+       to b follow each other, else the stored frequency or the one before
+       it. Blocks 0 to 2 take ``g = 0``.
+   * - 28
+     - Lane low bits ``c_k`` (step 2).
    * - 29
-     - The loop input registers take ``a(b-5)`` from the aid history, the
-       integral shift split into left and right amounts, and every Kp shift
+     - Lane offset sums. The loop input registers take ``a(b-5)`` from the
+       aid history, the shift ``31 - ki_shift``, l and every Kp shift
        amount.
    * - 30
-     - Loop cycle. ``step(D(b-l))`` is a shift of the registered ``D``. The
-       limit drops it or ``a(b-5)`` by the top bits of ``f(b-1)``. Both
-       enter ``psi(b+1)`` as carry-save operands beside ``P * f(b-1)``, with
-       no carry-propagate add between them and the ``psi`` register.
-       ``D(b)`` is summed and registered. ``f(b)``, its copies and
-       ``delta(b+1)`` are added and registered. The lane products
-       ``m * f(b-1)`` are formed from the registered copies of ``f`` and
-       registered with ``j(b)`` and ``a(b-5)``.
+     - Loop cycle, described below.
    * - 31
-     - ``m * u(b)`` as ``m * f(b-1)`` plus the shifted copies of ``j(b)`` and
-       ``a(b-5)``. Wrapped lane differences of the aid.
+     - The lane ramp pair of every lane is closed by one carry-propagate
+       add, modulo 2^(16+F). Wrapped lane differences of the aid.
    * - 32
-     - Lane base ``psi(b) + m * u(b)``, the ramp correction and the V&V
-       phase. Aid block sum ``A(b)``.
+     - Lane base ``psi(b) + m * u(b) - (m*(m+1)/2) * delta * 2^(F-8-kp_shift)``
+       plus the V&V phase and the table rounding, at full width, then kept
+       to 24 fraction bits. Aid block sum ``A(b)``.
    * - 33
      - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
        aid history.
-   * - 35
-     - Lane phase ``w_m`` and its table values.
+   * - 34
+     - Lane phase: the base plus ``pre_m * 2^(24-kp_shift)`` gives ``w_m``
+       and its table values.
 
-With l = 1 the integral sum of block b therefore enters the phase of block
-b + 2 and the frequency, lane phases and proportional sums of block b + 1,
-whose loop cycle can be the next cycle. With l = 2 it enters one block later.
-The aid measured on block b reaches block b + 5, the earliest block whose loop
-input is chosen after ``a(b)`` is written with at most one idle between valid
-blocks.
+The loop cycle of block b starts from ``psi(b)``, the stored ``f(b-1)``, the
+registered ``a(b-5)`` and the pair of ``D(b-1)``, or of ``D(b-2)`` with
+l = 2. The pair of ``D(b-1)`` was registered by the loop cycle of block
+b - 1, which can be the cycle before. The cycle forms:
+
+- The compares, the counts and the weighted constant tree, and the reduction
+  of every operand of ``D(b)`` (step 6) to a carry-save pair of 79 bits,
+  which is registered. No carry-propagate add acts on ``D(b)``.
+- ``fc`` from bits 78 down to F+13 of ``f(b-1)``.
+- The two halves of ``j(b)``, each shifted left by ``31 - ki_shift``
+  modulo 2^79.
+
+The block frequency ``u(b)`` then enters four sums in this cycle, always as
+the four operands ``fc``, both halves of ``j(b)`` and
+``a(b-5) * 2^(F-24)``:
+
+1. the start-phase sum ``psi(b+1)`` of step 7, one carry-save tree with the
+   counts and one carry-propagate add into the ``psi`` register,
+2. the frequency update ``f(b)`` of step 1, one carry-propagate add,
+3. the lane ramp ``m * u(b)`` of every lane m, a carry-save tree of one
+   shifted copy of each operand per set bit of m, registered as a pair,
+4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
+   from ``fc - f(b-2)`` registered a cycle ahead for each clamp case, plus the
+   other three operands and one carry-propagate add.
+
+An integral sum ``D(b)`` with l = 1 therefore first moves the lane phases of
+block b + 1 (through ``m * u(b+1)``, lane 0 not at all), then the start phase
+of block b + 2 and the lane sums of block b + 2 through ``delta(b+2)``.
+With l = 2 every step is one block later. The aid measured on block b
+reaches block b + 5, the earliest block whose loop input is chosen after
+``a(b)`` is written with at most one idle between valid blocks.
 
 Output rotation
 ---------------
@@ -610,7 +697,7 @@ the sign of wanted minus actual.
 Status
 ------
 
-``stat_o.freq[p]`` is ``(f >> 24) mod 2^16`` (the integer part, signed) of
+``stat_o.freq[p]`` is ``(f >> F) mod 2^16`` (the integer part, signed) of
 polarization p, taken from the latest valid block that has passed the loop
 cycle, including the last block before a restart or a DPLL clear. It is zero
 after reset. ``stat_o.lock[p]`` is the lock bit of the frequency aid.
