@@ -87,7 +87,12 @@ package svl_cpr_pkg;
     logic [7:0]      aid_count;
     logic [15:0]     aid_thresh;
     logic [15:0]     nolock_blocks;
+    logic [15:0]     reopen_thresh;
+    logic [3:0]      reopen_shift;
+    logic [11:0]     reopen_count;
     logic [1:0]      clear;          // first block of a DPLL clear, per polarization
+    logic [1:0]      pilot_loss;     // aid re-arm after a loss of pilot lock, per polarization
+    logic            rearm;          // pilot_loss of the loop's own polarization, loop tags only
     logic [1:0][3:0] loop_age;       // DPLL block number, saturated at 15
   } cpr_tag_t;
 
