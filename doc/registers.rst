@@ -341,6 +341,11 @@ Register map
      - RW
      - see below
      - TIMEOUT 15:0
+   * - 0x0AC
+     - CPR_REOPEN
+     - RW
+     - see below
+     - REOPEN_THRESH 15:0, REOPEN_SHIFT 19:16, REOPEN_COUNT 31:20
    * - 0x100
      - SNAP_FE_AGC
      - RO
@@ -528,6 +533,8 @@ estimator on, V&V off and the DPLL on.
      - AID_EN 1, AID_SHIFT 3, AID_COUNT 16, AID_THRESH 1049
    * - CPR_NOLOCK
      - 1536
+   * - CPR_REOPEN
+     - REOPEN_THRESH 2048 (small) or 1536 (large), REOPEN_SHIFT 8, REOPEN_COUNT 64
    * - TL_ACQ
      - TIMEOUT 1024 (small) or 384 (large)
 

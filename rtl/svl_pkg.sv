@@ -182,17 +182,20 @@ package svl_pkg;
   } cfg_foe_t;
 
   typedef struct packed {
-    logic       vv_en;
-    logic [4:0] vv_n;      // half window, 2N+1 symbols
-    logic       dpll_en;
-    logic [3:0] kp_shift;  // Kp = 2**-kp_shift
-    logic [4:0] ki_shift;  // Ki = 2**-ki_shift
-    logic       l2;        // integral latency L = 2P instead of P
+    logic        vv_en;
+    logic [4:0]  vv_n;           // half window, 2N+1 symbols
+    logic        dpll_en;
+    logic [3:0]  kp_shift;       // Kp = 2**-kp_shift
+    logic [4:0]  ki_shift;       // Ki = 2**-ki_shift
+    logic        l2;             // integral latency L = 2P instead of P
     logic        aid_en;         // frequency-aided pull-in
     logic [3:0]  aid_shift;      // aid gain 2**-aid_shift
-    logic [7:0]  aid_count;      // blocks on one side of the threshold that switch the aid
-    logic [15:0] aid_thresh;     // residual frequency threshold of the aid gate
+    logic [7:0]  aid_count;      // blocks below aid_thresh that close the aid
+    logic [15:0] aid_thresh;     // residual frequency that closes the aid
     logic [15:0] nolock_blocks;  // blocks without lock that clear the frequency, 0 never
+    logic [15:0] reopen_thresh;  // slow residual frequency that reopens the aid, 0 never
+    logic [3:0]  reopen_shift;   // slow average over 2**reopen_shift blocks
+    logic [11:0] reopen_count;   // blocks above reopen_thresh that reopen the aid
   } cfg_cpr_t;
 
   typedef struct packed {

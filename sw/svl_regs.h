@@ -40,6 +40,7 @@
 #define SVL_CPR_AID         0x0A0u
 #define SVL_CPR_NOLOCK      0x0A4u
 #define SVL_TL_ACQ          0x0A8u
+#define SVL_CPR_REOPEN      0x0ACu
 #define SVL_SNAP_FE_AGC     0x100u
 #define SVL_SNAP_FE         0x104u
 #define SVL_SNAP_TL         0x108u
@@ -183,11 +184,16 @@
 #define SVL_CPR_KP_SHIFT(v) SVL_FIELD((v) & 0xFu, 16)
 #define SVL_CPR_KI_SHIFT(v) SVL_FIELD((v) & 0x1Fu, 24)
 
-/* CPR_AID */
+/* CPR_AID: COUNT and THRESH close the aid gate */
 #define SVL_CPR_AID_EN        (1u << 0)
 #define SVL_CPR_AID_SHIFT(v)  SVL_FIELD((v) & 0xFu, 4)
 #define SVL_CPR_AID_COUNT(v)  SVL_FIELD((v) & 0xFFu, 8)
 #define SVL_CPR_AID_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 16)
+
+/* CPR_REOPEN: THRESH 0 never reopens the aid gate */
+#define SVL_CPR_REOPEN_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 0)
+#define SVL_CPR_REOPEN_SHIFT(v)  SVL_FIELD((v) & 0xFu, 16)
+#define SVL_CPR_REOPEN_COUNT(v)  SVL_FIELD((v) & 0xFFFu, 20)
 
 /* CPR_NOLOCK: blocks without CPR lock, 0 never */
 #define SVL_CPR_NOLOCK_BLOCKS(v) SVL_FIELD((v) & 0xFFFFu, 0)

@@ -159,7 +159,12 @@ module svl_cpr
     tag_in.aid_count = cfg.aid_count;
     tag_in.aid_thresh = cfg.aid_thresh;
     tag_in.nolock_blocks = cfg.nolock_blocks;
+    tag_in.reopen_thresh = cfg.reopen_thresh;
+    tag_in.reopen_shift = cfg.reopen_shift;
+    tag_in.reopen_count = cfg.reopen_count;
     tag_in.clear = clear;
+    tag_in.pilot_loss = '0;
+    tag_in.rearm = 1'b0;
     for (int pol = 0; pol < 2; pol++) begin
       tag_in.loop_age[pol] = (first || clear[pol]) ? 4'd0 : loop_age_q[pol];
     end

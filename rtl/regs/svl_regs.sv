@@ -58,6 +58,9 @@ module svl_regs
   localparam logic [7:0] AID_COUNT_RESET = 8'd16;
   localparam logic [15:0] AID_THRESH_RESET = 16'd1049;
   localparam logic [15:0] NOLOCK_RESET = 16'd1536;
+  localparam logic [15:0] REOPEN_THRESH_RESET = (P == 32) ? 16'd2048 : 16'd1536;
+  localparam logic [3:0] REOPEN_SHIFT_RESET = 4'd8;
+  localparam logic [11:0] REOPEN_COUNT_RESET = 12'd64;
   localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = (P == 32) ? 16'd1024 : 16'd384;
 
   // ADDRESS MAP
@@ -98,6 +101,7 @@ module svl_regs
   localparam word_addr_t AddrCprAid = word_addr_t'('h0A0 >> 2);
   localparam word_addr_t AddrCprNolock = word_addr_t'('h0A4 >> 2);
   localparam word_addr_t AddrTlAcq = word_addr_t'('h0A8 >> 2);
+  localparam word_addr_t AddrCprReopen = word_addr_t'('h0AC >> 2);
   localparam word_addr_t AddrSnapFirst = word_addr_t'('h100 >> 2);
   localparam word_addr_t AddrSnapLast = word_addr_t'('h160 >> 2);
   localparam word_addr_t AddrTapFirst = word_addr_t'('h200 >> 2);
@@ -160,6 +164,9 @@ module svl_regs
     cfg.cpr.aid_count = AID_COUNT_RESET;
     cfg.cpr.aid_thresh = AID_THRESH_RESET;
     cfg.cpr.nolock_blocks = NOLOCK_RESET;
+    cfg.cpr.reopen_thresh = REOPEN_THRESH_RESET;
+    cfg.cpr.reopen_shift = REOPEN_SHIFT_RESET;
+    cfg.cpr.reopen_count = REOPEN_COUNT_RESET;
     cfg.pilot.spacing = 9'd64;
     cfg.pilot.lock_count = 4'd4;
     cfg.pilot.err_limit = 6'd8;
@@ -248,6 +255,11 @@ module svl_regs
       end
       AddrCprNolock: word[15:0] = cfg.cpr.nolock_blocks;
       AddrTlAcq:     word[15:0] = cfg.tl.acq_timeout;
+      AddrCprReopen: begin
+        word[15:0]  = cfg.cpr.reopen_thresh;
+        word[19:16] = cfg.cpr.reopen_shift;
+        word[31:20] = cfg.cpr.reopen_count;
+      end
       AddrPilotCtrl: begin
         word[8:0]   = cfg.pilot.spacing;
         word[15:12] = cfg.pilot.lock_count;
@@ -346,6 +358,11 @@ module svl_regs
       end
       AddrCprNolock: next.cpr.nolock_blocks = word[15:0];
       AddrTlAcq:     next.tl.acq_timeout = word[15:0];
+      AddrCprReopen: begin
+        next.cpr.reopen_thresh = word[15:0];
+        next.cpr.reopen_shift  = word[19:16];
+        next.cpr.reopen_count  = word[31:20];
+      end
       AddrPilotCtrl: begin
         next.pilot.spacing    = word[8:0];
         next.pilot.lock_count = word[15:12];
@@ -442,7 +459,7 @@ module svl_regs
           AddrEqCmaLen, AddrFoeCtrl, AddrFoeDw, AddrCprCtrl, AddrPilotCtrl, AddrDemapCtrl,
           AddrFeFracXi, AddrFeFracXq, AddrFeFracYi, AddrFeFracYq, AddrFeLos, AddrFeLosHold,
           AddrTlLock, AddrTlCent, AddrEqConv, AddrEqRdeLen, AddrEqCorr, AddrCprAid, AddrCprNolock,
-          AddrTlAcq:
+          AddrTlAcq, AddrCprReopen:
       is_config = 1'b1;
       default: is_config = 1'b0;
     endcase
