@@ -4,13 +4,13 @@ package svl_cpr_pkg;
 
   // WIDTHS
   localparam int QW = 14;  // bits of pi/2 in a 16-bit angle
-  localparam int FRAC_W = 24;  // fraction bits of the loop phase and frequency
-  localparam int LOOP_W = PHASE_W + FRAC_W;  // loop phase, modulo 2*pi
+  localparam int FRAC_W = 24;  // fraction bits of the aid increment, ramp frequency and lane base
+  localparam int LOOP_W = PHASE_W + FRAC_W;
   localparam int CORR_FRAC_W = 8;  // fraction bits of the ramp correction
   localparam int CORR_W = LOOP_W - FRAC_W + CORR_FRAC_W;  // ramp correction per symbol
   localparam int SUM_FRAC_W = 16;  // fraction bits of the integral sum
-  localparam int DSUM_W = 48;  // integral sum of one block, below 2^46 in magnitude
-  localparam int FREQ_LIMIT_LOG = LOOP_W - 3;  // frequency saturates at +/-2^37, 1/(8T)
+  localparam int KI_SHIFT_MAX = 31;  // largest ki_shift, five bits
+  localparam int FREQ_W = 79;  // stored frequency and the integral sum pair, beyond any step
   localparam int AID_LAG = 5;  // blocks from an aid measure to the frequency it moves
   localparam int AID_AVG_SHIFT = 3;  // leak of the aid gate average
   localparam int AID_AVG_W = 24;  // gate average, 3 fraction bits
@@ -95,6 +95,12 @@ package svl_cpr_pkg;
     logic            rearm;          // pilot_loss of the loop's own polarization, loop tags only
     logic [1:0][3:0] loop_age;       // DPLL block number, saturated at 15
   } cpr_tag_t;
+
+  // Fraction bits of the loop phase and frequency: those of the integral sum
+  // plus the largest integral shift, so aligning the sum drops no bit.
+  function automatic int loop_frac_w(int p);
+    return SUM_FRAC_W + KI_SHIFT_MAX + $clog2(p);
+  endfunction
 
   // round(4096 * sin(2*pi*i/1024)), i = 0..256
   localparam int SIN_TABLE[257] = '{
