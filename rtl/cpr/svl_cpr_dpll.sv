@@ -35,17 +35,18 @@ module svl_cpr_dpll
     return m * (m + 1) / 2;
   endfunction
 
-  localparam int RAMP_COPIES = (P + COPY_LANES - 1) / COPY_LANES;
+  localparam int GROUPS = (P + COPY_LANES - 1) / COPY_LANES;
+  localparam int PSI_FRAC_W = loop_frac_w(P);
+  localparam int PSI_W = PHASE_W + PSI_FRAC_W;
 
   // LOOP OUTPUTS
   logic [LOOP_W-1:0] aid_next;  // aid increment for the next loop cycle
   logic [PHASE_W-1:0] freq;  // integer part of the latest frequency
   logic [P-1:0][PRE_W-1:0] eps_q;
-  logic [LOOP_W-1:0] block_psi_q;
-  logic [RAMP_COPIES-1:0][LOOP_W-1:0] freq_copy;
-  logic [RAMP_COPIES-1:0][LOOP_W-1:0] block_step_q;
-  logic [RAMP_COPIES-1:0][LOOP_W-1:0] block_aid_q;
-  logic [CORR_W-1:0] block_delta_q;
+  logic [GROUPS-1:0][PSI_W-1:0] block_psi_q;
+  logic [P-1:0][PSI_W-1:0] ramp_sum_q;
+  logic [P-1:0][PSI_W-1:0] ramp_carry_q;
+  logic [GROUPS-1:0][CORR_W-1:0] block_delta_q;
 
   // RAMP
   // The lane low bits are formed two cycles ahead of the loop, so the ramp
@@ -53,7 +54,7 @@ module svl_cpr_dpll
   // depends on whether one of the two blocks in between is an idle. The loop
   // makes that choice a cycle ahead and registers the ramp frequency. The
   // lane ramp k*f enters as one shifted copy of f per set bit of k.
-  logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq;
+  logic [GROUPS-1:0][LOOP_W-1:0] ramp_freq;
   logic [P-1:0][QW-1:0] low_q;
   logic [P-1:0] middle_ramp_q;
   logic ramp_zero;  // for the block at ST_PHI in the next cycle
@@ -117,9 +118,8 @@ module svl_cpr_dpll
       .aid_i        (aid_next),
       .eps_o        (eps_q),
       .psi_o        (block_psi_q),
-      .freq_copy_o  (freq_copy),
-      .step_o       (block_step_q),
-      .aid_o        (block_aid_q),
+      .ramp_sum_o   (ramp_sum_q),
+      .ramp_carry_o (ramp_carry_q),
       .delta_o      (block_delta_q),
       .ramp_zero_i  (ramp_zero),
       .ramp_newest_i(ramp_newest),
@@ -169,42 +169,22 @@ module svl_cpr_dpll
   );
 
   // LANE BASE
-  // The block part of every lane phase, psi + m*u less the ramp correction
-  // times Kp, is formed beside the prefix, so the lane phase itself is one
-  // shift and one add. m*f(b-1) is formed in the loop cycle from the
-  // frequency copies. The newest step and aid follow as one shifted copy
-  // each per set bit of m, so no carry-propagate add lies between them and
-  // the frequency register.
-  logic [P-1:0][LOOP_W-1:0] ramp_old_q;
-  logic [P-1:0][LOOP_W-1:0] ramp_q;
+  // The lane ramp m * u(b) arrives as a carry-save pair from the loop cycle
+  // and is closed here in a stage of its own. The base, psi + m*u less the
+  // ramp correction times Kp, is then formed at the full loop width beside
+  // the prefix and kept to FRAC_W fraction bits. That is exact, because the
+  // prefix term added later has no bits below 2^-15.
+  logic [P-1:0][PSI_W-1:0] ramp_q;
   logic signed [P-1:0][PRE8_W-1:0] tri_first_q;
-  logic [LOOP_W-1:0] psi_first_q;
+  (* keep *) logic [GROUPS-1:0][PSI_W-1:0] psi_first_q;
   logic [P-1:0][PHASE_W-1:0] vv_first_q;
   logic [P-1:0][LOOP_W-1:0] base_q;
   logic [P-1:0][LOOP_W-1:0] base_late;
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
-      logic [LOOP_W-1:0] ramp;
-      ramp = '0;
-      for (int i = 0; i < LOG_P; i++) begin
-        if ((m >> i) % 2 == 1) ramp = ramp + (freq_copy[m/COPY_LANES] << i);
-      end
-      ramp_old_q[m] <= ramp;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < P; m++) begin
-      logic [LOOP_W-1:0] ramp;
-      ramp = ramp_old_q[m];
-      for (int i = 0; i < LOG_P; i++) begin
-        if ((m >> i) % 2 == 1) begin
-          ramp = ramp + (block_step_q[m/COPY_LANES] << i) + (block_aid_q[m/COPY_LANES] << i);
-        end
-      end
-      ramp_q[m] <= ramp;
-      tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q));
+      ramp_q[m] <= ramp_sum_q[m] + ramp_carry_q[m];
+      tri_first_q[m] <= PRE8_W'(triangle(m)) * PRE8_W'($signed(block_delta_q[m/COPY_LANES]));
     end
     psi_first_q <= block_psi_q;
     vv_first_q  <= vv_late;
@@ -213,8 +193,6 @@ module svl_cpr_dpll
   // Kp and the enable reach each group of lanes from a copy of their own.
   // A copy holds 15 - kp_shift, so each lane shifts by a four-bit amount
   // after a fixed shift.
-  localparam int GROUPS = RAMP_COPIES;
-
   (* keep *) logic [GROUPS-1:0][3:0] base_up_q;
   (* keep *) logic [GROUPS-1:0] base_en_q;
   (* keep *) logic [GROUPS-1:0][3:0] lane_up_q;
@@ -238,15 +216,14 @@ module svl_cpr_dpll
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < P; m++) begin
-      logic [LOOP_W-1:0] bias;  // V&V phase plus the table rounding
-      bias = {vv_first_q[m] + PHASE_W'(TABLE_BIAS), FRAC_W'(0)};
-      if (base_en_q[m/COPY_LANES]) begin
-        base_q[m] <= psi_first_q + ramp_q[m] -
-            ((LOOP_W'($signed(tri_first_q[m])) << (FRAC_W - CORR_FRAC_W - 15)) <<
-             base_up_q[m/COPY_LANES]) + bias;
-      end else begin
-        base_q[m] <= bias;
-      end
+      logic [PSI_W-1:0] bias;  // V&V phase plus the table rounding
+      logic [PSI_W-1:0] base;
+      bias = {vv_first_q[m] + PHASE_W'(TABLE_BIAS), PSI_FRAC_W'(0)};
+      base = psi_first_q[m/COPY_LANES] + ramp_q[m] -
+          ((PSI_W'($signed(tri_first_q[m])) << (PSI_FRAC_W - CORR_FRAC_W - 15)) <<
+           base_up_q[m/COPY_LANES]) + bias;
+      if (base_en_q[m/COPY_LANES]) base_q[m] <= LOOP_W'(base >> (PSI_FRAC_W - FRAC_W));
+      else base_q[m] <= {vv_first_q[m] + PHASE_W'(TABLE_BIAS), FRAC_W'(0)};
     end
   end
 

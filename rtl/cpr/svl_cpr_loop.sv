@@ -10,7 +10,9 @@ module svl_cpr_loop
     localparam int SPAN_W = LOG_P + 1 + QW,
     localparam int WSPAN_W = 2 * LOG_P + QW,
     localparam int PRE_W = QW + LOG_P + 1,  // lane error, sized for its prefix
-    localparam int RAMP_COPIES = (P + COPY_LANES - 1) / COPY_LANES
+    localparam int GROUPS = (P + COPY_LANES - 1) / COPY_LANES,
+    localparam int PSI_FRAC_W = loop_frac_w(P),
+    localparam int PSI_W = PHASE_W + PSI_FRAC_W  // loop phase, modulo 2*pi
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,19 +32,26 @@ module svl_cpr_loop
     input logic ramp_zero_i,  // ramp of the next cycle is zero
     input logic ramp_newest_i,  // ramp of the next cycle reads freq_q
     output logic [P-1:0][PRE_W-1:0] eps_o,  // lane errors
-    output logic [LOOP_W-1:0] psi_o,  // block-start phase of the block
-    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] freq_copy_o,  // f(b-1) in the loop cycle of b
-    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] step_o,  // integral step of the block
-    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] aid_o,  // aid increment of the block
-    output logic [CORR_W-1:0] delta_o,  // ramp correction of the block
+    output logic [GROUPS-1:0][PSI_W-1:0] psi_o,  // block-start phase of the block
+    output logic [P-1:0][PSI_W-1:0] ramp_sum_o,  // m * u(b), carry-save pair
+    output logic [P-1:0][PSI_W-1:0] ramp_carry_o,
+    output logic [GROUPS-1:0][CORR_W-1:0] delta_o,  // ramp correction of the block
     output logic [PHASE_W-1:0] freq_q_o,  // integer part of the latest frequency
-    output logic [RAMP_COPIES-1:0][LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
+    output logic [GROUPS-1:0][LOOP_W-1:0] ramp_freq_o  // frequency for the lane ramp
 );
 
   `include "svl_assert.svh"
 
   localparam int TRI = P * (P - 1) / 2;  // sum of lane indices
   localparam int HALF_TURN = 1 << (QW - 1);
+  localparam int LIMIT_LOG = PSI_FRAC_W + QW - 1;  // frequency limit 1/(8T)
+  localparam logic [FREQ_W-1:0] LIMIT = FREQ_W'(1) << LIMIT_LOG;
+  localparam int AID_UP = PSI_FRAC_W - FRAC_W;
+  localparam int DSUM_LOG = 46;  // the integral sum stays below 2^46 in magnitude
+  localparam int SHIFT_W = $clog2(PSI_W);
+  localparam int ALIGN_W = $clog2(KI_SHIFT_MAX + 1);
+  localparam int COPIES = GROUPS + 1;  // one per lane group and one for the block sums
+  localparam int BLOCK = GROUPS;
 
   // Unsigned a < b as a prefix tree of less and equal flags, most significant
   // group first, so the compare is a few gate levels rather than a carry chain.
@@ -68,87 +77,83 @@ module svl_cpr_loop
   logic [P-1:0] middle_q;
   logic signed [SUM_W-1:0] sum_q;
   logic [SPAN_W-1:0] span_q;
-  logic [LOOP_W-1:0] aid_q;
+  (* keep *) logic [COPIES-1:0][LOOP_W-1:0] aid_q;
 
   always_ff @(posedge clk_i) begin
     low_q <= low_i;
     middle_q <= middle_i;
     sum_q <= sum_i;
     span_q <= span_i;
-    aid_q <= aid_i;
+    for (int c = 0; c < COPIES; c++) aid_q[c] <= aid_i;
   end
 
-  // The integral shift is split into its two directions ahead of the loop,
-  // and the block sum and span enter already scaled by Kp. Each slice of the
-  // integral step has its own copy of the shift, so no register drives the
-  // whole shifter.
-  localparam int STEP_SLICES = 4;
-  localparam int SLICE_W = LOOP_W / STEP_SLICES;
-
-  localparam int LEFT_MAX = SUM_FRAC_W - CORR_FRAC_W - LOG_P;
-  localparam int LEFT_W = (LEFT_MAX > 0) ? $clog2(LEFT_MAX + 1) : 1;
-  localparam int KI_SHIFT_MAX = (1 << $bits(tag_i.ki_shift)) - 1;
-  localparam int RIGHT_W = $clog2(KI_SHIFT_MAX + LOG_P - (SUM_FRAC_W - CORR_FRAC_W) + 1);
-
-  (* keep *) logic [STEP_SLICES-1:0][RIGHT_W-1:0] step_right_q;
-  (* keep *) logic [STEP_SLICES-1:0][LEFT_W-1:0] step_left_q;
-  (* keep *) logic [STEP_SLICES-1:0] step_l2_q;
-  logic [LOOP_W-1:0] sum_up_q;
-  logic [LOOP_W-1:0] span_up_q;
-  logic signed [DSUM_W-1:0] wsum_up_q;
-  logic signed [DSUM_W-1:0] wspan_up_q;
+  // The block sum and span enter already scaled by Kp, and the alignment of
+  // the integral sum is one left shift by 31 - ki_shift.
+  (* keep *) logic [COPIES-1:0][ALIGN_W-1:0] align_q;
+  (* keep *) logic [COPIES-1:0] l2_q;
+  logic [PSI_W-1:0] sum_up_q;
+  logic [PSI_W-1:0] span_up_q;
+  logic signed [FREQ_W-1:0] wsum_up_q;
+  logic signed [FREQ_W-1:0] wspan_up_q;
 
   always_ff @(posedge clk_i) begin
     int up;
-    up = FRAC_W - int'(tag_i.kp_shift);
-    sum_up_q   <= LOOP_W'($signed(sum_i)) << up;
-    span_up_q  <= LOOP_W'(span_i) << up;
-    wsum_up_q  <= DSUM_W'($signed(wsum_i)) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
-    wspan_up_q <= DSUM_W'(wspan_i) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
+    up = PSI_FRAC_W - int'(tag_i.kp_shift);
+    sum_up_q   <= PSI_W'($signed(sum_i)) << up;
+    span_up_q  <= PSI_W'(span_i) << up;
+    wsum_up_q  <= FREQ_W'($signed(wsum_i)) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
+    wspan_up_q <= FREQ_W'(wspan_i) <<< (SUM_FRAC_W - int'(tag_i.kp_shift));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag <= '0;
-      step_right_q <= '0;
-      step_left_q <= '0;
-      step_l2_q <= '0;
+      align_q <= '0;
+      l2_q <= '0;
     end else begin
-      int shift;
-      shift = int'(tag_i.ki_shift) + LOG_P - (SUM_FRAC_W - CORR_FRAC_W);
       tag <= tag_i;
-      for (int c = 0; c < STEP_SLICES; c++) begin
-        step_right_q[c] <= (shift > 0) ? RIGHT_W'(shift) : '0;
-        step_left_q[c]  <= (shift < 0) ? LEFT_W'(-shift) : '0;
-        step_l2_q[c]    <= tag_i.l2;
+      for (int c = 0; c < COPIES; c++) begin
+        align_q[c] <= ALIGN_W'(KI_SHIFT_MAX - int'(tag_i.ki_shift));
+        l2_q[c] <= tag_i.l2;
       end
     end
   end
 
   // STATE
-  logic [LOOP_W-1:0] psi_q;  // block-start phase of the next block
-  localparam int FREQ_W = LOOP_W + 2;  // stored frequency, beyond the limit by one step at most
-  logic signed [FREQ_W-1:0] freq_q;
+  // The integral sum pair, its history for l = 2 and the frequency have one
+  // copy per lane group for the ramp and one for the block sums.
+  logic [PSI_W-1:0] psi_q;  // block-start phase of the next block
+  (* keep *) logic signed [COPIES-1:0][FREQ_W-1:0] freq_q;
   logic signed [FREQ_W-1:0] freq_hist_q;
-  logic signed [DSUM_W-1:0] dsum_q;  // integral sum of the latest block
-  logic signed [DSUM_W-1:0] dsum_hist_q;
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dsum_q;  // integral sum of the latest block, sum half
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dcarry_q;  // and carry half
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dsum_hist_q;
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dcarry_hist_q;
   logic signed [CORR_W-1:0] delta_q;  // ramp correction for the next block
-
-  // A restart clears the state in the cycle before its first block reaches the
-  // loop, so no restart select sits in the loop cycle.
-  logic [LOOP_W-1:0] psi_cur;
-  logic [LOOP_W-1:0] freq_prev;
-  logic signed [DSUM_W-1:0] dsum_prev;
-  logic signed [DSUM_W-1:0] dsum_prev2;
-  logic signed [CORR_W-1:0] delta_cur;
   logic [QW-1:0] threshold;
 
-  assign psi_cur = psi_q;
-  assign freq_prev = LOOP_W'(freq_q);
-  assign dsum_prev = dsum_q;
-  assign dsum_prev2 = dsum_hist_q;
-  assign delta_cur = delta_q;
-  assign threshold = psi_cur[FRAC_W+:QW];
+  assign threshold = psi_q[PSI_FRAC_W+:QW];
+
+  // BLOCK FREQUENCY
+  // u(b) stays four operands: the clamped stored frequency, both halves of
+  // the aligned integral sum and the aid increment.
+  logic [COPIES-1:0][FREQ_W-1:0] freq_clamped;
+  logic [COPIES-1:0][FREQ_W-1:0] step_sum;
+  logic [COPIES-1:0][FREQ_W-1:0] step_carry;
+  logic [COPIES-1:0][FREQ_W-1:0] aid_up;
+
+  always_comb begin
+    for (int c = 0; c < COPIES; c++) begin
+      logic above;
+      logic below;
+      above = !freq_q[c][FREQ_W-1] && |freq_q[c][FREQ_W-2:LIMIT_LOG];
+      below = freq_q[c][FREQ_W-1] && !(&freq_q[c][FREQ_W-2:LIMIT_LOG]);
+      freq_clamped[c] = above ? LIMIT : below ? -LIMIT : freq_q[c];
+      step_sum[c] = (l2_q[c] ? dsum_hist_q[c] : dsum_q[c]) << align_q[c];
+      step_carry[c] = (l2_q[c] ? dcarry_hist_q[c] : dcarry_q[c]) << align_q[c];
+      aid_up[c] = FREQ_W'($signed(aid_q[c])) << AID_UP;
+    end
+  end
 
   // COMPARE AND COUNT
   // Each lane adds 2^14 when it lies below p, less MID_SPAN when it is a
@@ -229,35 +234,7 @@ module svl_cpr_loop
       .carry_o  (weight_carry)
   );
 
-  // INTEGRAL STEP
-  // The limit drops a step or aid increment that would move a frequency
-  // already outside [-2^37, 2^37) further out. The test reads only the top
-  // bits of the stored frequency, so it stays off the adders.
-  logic [LOOP_W-1:0] freq_step;  // gated, as the block uses it
-  logic [LOOP_W-1:0] aid_step;
-  logic signed [FREQ_W-1:0] freq_new;
-  logic above;
-  logic below;
-
-  always_comb begin
-    logic [LOOP_W-1:0] shifted_step;
-    for (int c = 0; c < STEP_SLICES; c++) begin
-      logic signed [DSUM_W-1:0] newest;
-      logic [LOOP_W-1:0] shifted;
-      newest = step_l2_q[c] ? dsum_prev2 : dsum_prev;
-      shifted = LOOP_W'((newest <<< step_left_q[c]) >>> step_right_q[c]);
-      shifted_step[c*SLICE_W+:SLICE_W] = shifted[c*SLICE_W+:SLICE_W];
-    end
-    above = !freq_q[FREQ_W-1] && |freq_q[FREQ_W-2:FREQ_LIMIT_LOG];
-    below = freq_q[FREQ_W-1] && !(&freq_q[FREQ_W-2:FREQ_LIMIT_LOG]);
-    freq_step = (above && !shifted_step[LOOP_W-1]) || (below && shifted_step[LOOP_W-1]) ? '0 : shifted_step;
-    aid_step = (above && !aid_q[LOOP_W-1]) || (below && aid_q[LOOP_W-1]) ? '0 : aid_q;
-    freq_new = freq_q + FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
-  end
-
-  // NEXT BLOCK-START PHASE
-  // psi + Kp*S8 + P*f with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
-  // kept as separate terms so that only the counts arrive late in the adder.
+  // SHIFT AMOUNTS
   // P and MID_SPAN enter as one shifted operand per set bit, and a subtracted
   // term as its complement, with the ones collected in a constant. Every
   // shift amount is registered for the block a cycle ahead.
@@ -270,157 +247,171 @@ module svl_cpr_loop
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
   localparam int DSUM_NEGATED = 5 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
-  logic [5:0] shift_high_q;
-  logic [5:0] shift_rest_q;
-  logic [5:0] shift_count_q;
-  logic [TRI_W-1:0][5:0] shift_delta_q;  // only the set bits of TRI are read
-  logic [TRI_W-1:0][5:0] shift_tri_q;  // integral sum
-  logic [QW-1:0][5:0] shift_span_q;  // only the set bits of MID_SPAN are read
-  logic [5:0] shift_weight_q;  // integral sum
+  logic [SHIFT_W-1:0] shift_high_q;
+  logic [SHIFT_W-1:0] shift_rest_q;
+  logic [SHIFT_W-1:0] shift_count_q;
+  logic [TRI_W-1:0][SHIFT_W-1:0] shift_delta_q;  // only the set bits of TRI are read
+  logic [TRI_W-1:0][SHIFT_W-1:0] shift_tri_q;  // integral sum
+  logic [QW-1:0][SHIFT_W-1:0] shift_span_q;  // only the set bits of MID_SPAN are read
+  logic [SHIFT_W-1:0] shift_weight_q;  // integral sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_high_q  <= 6'(FRAC_W + HIGH_LOG);
-      shift_rest_q  <= 6'(FRAC_W + REST_LOG);
-      shift_count_q <= 6'(FRAC_W + QW);
+      shift_high_q  <= SHIFT_W'(PSI_FRAC_W + HIGH_LOG);
+      shift_rest_q  <= SHIFT_W'(PSI_FRAC_W + REST_LOG);
+      shift_count_q <= SHIFT_W'(PSI_FRAC_W + QW);
       for (int i = 0; i < TRI_W; i++) begin
-        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i);
-        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i);
+        shift_delta_q[i] <= SHIFT_W'(PSI_FRAC_W - CORR_FRAC_W + i);
+        shift_tri_q[i]   <= SHIFT_W'(SUM_FRAC_W + i);
       end
-      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i);
-      shift_weight_q <= 6'(SUM_FRAC_W);
+      for (int i = 0; i < QW; i++) shift_span_q[i] <= SHIFT_W'(PSI_FRAC_W + i);
+      shift_weight_q <= SHIFT_W'(SUM_FRAC_W);
     end else begin
-      shift_high_q  <= 6'(FRAC_W + HIGH_LOG) - 6'(tag_i.kp_shift);
-      shift_rest_q  <= 6'(FRAC_W + REST_LOG) - 6'(tag_i.kp_shift);
-      shift_count_q <= 6'(FRAC_W + QW) - 6'(tag_i.kp_shift);
+      shift_high_q  <= SHIFT_W'(PSI_FRAC_W + HIGH_LOG) - SHIFT_W'(tag_i.kp_shift);
+      shift_rest_q  <= SHIFT_W'(PSI_FRAC_W + REST_LOG) - SHIFT_W'(tag_i.kp_shift);
+      shift_count_q <= SHIFT_W'(PSI_FRAC_W + QW) - SHIFT_W'(tag_i.kp_shift);
       for (int i = 0; i < TRI_W; i++) begin
-        shift_delta_q[i] <= 6'(FRAC_W - CORR_FRAC_W + i) - 6'(tag_i.kp_shift);
-        shift_tri_q[i]   <= 6'(SUM_FRAC_W + i) - 6'(tag_i.kp_shift);
+        shift_delta_q[i] <= SHIFT_W'(PSI_FRAC_W - CORR_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
+        shift_tri_q[i]   <= SHIFT_W'(SUM_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
       end
-      for (int i = 0; i < QW; i++) shift_span_q[i] <= 6'(FRAC_W + i) - 6'(tag_i.kp_shift);
-      shift_weight_q <= 6'(SUM_FRAC_W) - 6'(tag_i.kp_shift);
+      for (int i = 0; i < QW; i++) begin
+        shift_span_q[i] <= SHIFT_W'(PSI_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
+      end
+      shift_weight_q <= SHIFT_W'(SUM_FRAC_W) - SHIFT_W'(tag_i.kp_shift);
     end
   end
 
-  logic [LOOP_W-1:0] psi_new;
+  // NEXT BLOCK-START PHASE
+  // psi + Kp*S8 + P*u with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
+  // kept as separate terms so that only the counts arrive late in the adder.
+  logic [PSI_W-1:0] psi_new;
 
   always_comb begin
-    logic [LOOP_W-1:0] threshold_high;
-    logic [LOOP_W-1:0] threshold_rest;
-    logic [LOOP_W-1:0] freq_prev_rest;
-    logic [LOOP_W-1:0] freq_step_rest;
-    logic [LOOP_W-1:0] aid_rest;
-    logic [LOOP_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
-    logic [LOOP_W-1:0] delta_terms;  // TRI times the ramp correction, negated
-    threshold_high = ~(LOOP_W'(threshold) << shift_high_q);
-    threshold_rest = (REST > 0) ? ~(LOOP_W'(threshold) << shift_rest_q) : '0;
-    freq_prev_rest = (REST > 0) ? freq_prev << REST_LOG : '0;
-    freq_step_rest = (REST > 0) ? freq_step << REST_LOG : '0;
-    aid_rest = (REST > 0) ? aid_step << REST_LOG : '0;
+    logic [PSI_W-1:0] threshold_high;
+    logic [PSI_W-1:0] threshold_rest;
+    logic [PSI_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
+    logic [PSI_W-1:0] delta_terms;  // TRI times the ramp correction, negated
+    logic [PSI_W-1:0] freq_terms;  // P times the four operands of u(b)
+    threshold_high = ~(PSI_W'(threshold) << shift_high_q);
+    threshold_rest = (REST > 0) ? ~(PSI_W'(threshold) << shift_rest_q) : '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
-        span_terms = span_terms + (LOOP_W'(alt_count) << shift_span_q[i]) +
-            ~(LOOP_W'(middle_count) << shift_span_q[i]);
+        span_terms = span_terms + (PSI_W'(alt_count) << shift_span_q[i]) +
+            ~(PSI_W'(middle_count) << shift_span_q[i]);
       end
     end
     delta_terms = '0;
     for (int i = 0; i < TRI_W; i++) begin
-      if (TRI[i]) delta_terms = delta_terms + ~(LOOP_W'(delta_cur) << shift_delta_q[i]);
+      if (TRI[i]) delta_terms = delta_terms + ~(PSI_W'(delta_q) << shift_delta_q[i]);
     end
-    psi_new = psi_cur
+    freq_terms = (PSI_W'(freq_clamped[BLOCK]) << HIGH_LOG) + (PSI_W'(step_sum[BLOCK]) << HIGH_LOG) +
+        (PSI_W'(step_carry[BLOCK]) << HIGH_LOG) + (PSI_W'(aid_up[BLOCK]) << HIGH_LOG);
+    if (REST > 0) begin
+      freq_terms = freq_terms + (PSI_W'(freq_clamped[BLOCK]) << REST_LOG) +
+          (PSI_W'(step_sum[BLOCK]) << REST_LOG) + (PSI_W'(step_carry[BLOCK]) << REST_LOG) +
+          (PSI_W'(aid_up[BLOCK]) << REST_LOG);
+    end
+    psi_new = psi_q
         + sum_up_q
         + threshold_high
         + threshold_rest
-        + (LOOP_W'(below_count) << shift_count_q)
+        + (PSI_W'(below_count) << shift_count_q)
         + span_terms
         + ~(threshold[QW-1] ? '0 : span_up_q)
         + delta_terms
-        + (freq_prev << HIGH_LOG)
-        + freq_prev_rest
-        + (freq_step << HIGH_LOG)
-        + freq_step_rest
-        + (aid_step << HIGH_LOG)
-        + aid_rest
-        + LOOP_W'(NEGATED);
+        + freq_terms
+        + PSI_W'(NEGATED);
   end
 
   // INTEGRAL SUM
-  // The weighted sum T enters scaled by Kp term by term, so the whole update is
-  // one carry-save sum, written in the same form as the phase.
-  logic signed [DSUM_W-1:0] dsum_new;
+  // Every term of D(b) goes to one carry-save tree, and the pair is
+  // registered as it leaves the tree. The weighted sum T enters scaled by Kp
+  // term by term.
+  localparam int DSUM_TERMS = 11 + 2 * TRI_BITS;
+
+  logic [DSUM_TERMS-1:0][FREQ_W-1:0] dsum_term;
+  logic [FREQ_W-1:0] dsum_new;
+  logic [FREQ_W-1:0] dcarry_new;
 
   always_comb begin
-    logic [DSUM_W-1:0] threshold_rest;
-    logic [DSUM_W-1:0] delta_terms;
-    logic [DSUM_W-1:0] threshold_terms;  // TRI times the threshold, scaled by Kp
-    threshold_rest = (REST > 0) ? ~(DSUM_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
-    delta_terms = '0;
-    threshold_terms = '0;
+    int n;
+    dsum_term = '0;
+    dsum_term[0] = FREQ_W'(sum_q) <<< SUM_FRAC_W;
+    dsum_term[1] = ~(FREQ_W'(threshold) << (SUM_FRAC_W + HIGH_LOG));
+    dsum_term[2] = (REST > 0) ? ~(FREQ_W'(threshold) << (SUM_FRAC_W + REST_LOG)) : '0;
+    dsum_term[3] = ~(FREQ_W'(span_half) << SUM_FRAC_W);
+    dsum_term[4] = FREQ_W'(count_sum) << SUM_FRAC_W;
+    dsum_term[5] = FREQ_W'(count_carry) << SUM_FRAC_W;
+    dsum_term[6] = ~wsum_up_q;
+    dsum_term[7] = ~(FREQ_W'(weight_sum) << shift_weight_q);
+    dsum_term[8] = ~(FREQ_W'(weight_carry) << shift_weight_q);
+    dsum_term[9] = threshold[QW-1] ? '0 : wspan_up_q;
+    dsum_term[10] = FREQ_W'(DSUM_NEGATED);
+    n = 11;
     for (int i = 0; i < TRI_W; i++) begin
       if (TRI[i]) begin
-        delta_terms = delta_terms + ~(DSUM_W'(delta_cur) << (CORR_FRAC_W + i));
-        threshold_terms = threshold_terms + (DSUM_W'(threshold) << shift_tri_q[i]);
+        dsum_term[n] = ~(FREQ_W'(delta_q) << (CORR_FRAC_W + i));
+        dsum_term[n+1] = FREQ_W'(threshold) << shift_tri_q[i];
+        n = n + 2;
       end
     end
-    dsum_new = (DSUM_W'(sum_q) <<< SUM_FRAC_W)
-        + ~(DSUM_W'(threshold) << (SUM_FRAC_W + HIGH_LOG))
-        + threshold_rest
-        + ~(DSUM_W'(span_half) << SUM_FRAC_W)
-        + (DSUM_W'(count_sum) << SUM_FRAC_W)
-        + (DSUM_W'(count_carry) << SUM_FRAC_W)
-        + delta_terms
-        + ~wsum_up_q
-        + threshold_terms
-        + ~(DSUM_W'(weight_sum) << shift_weight_q)
-        + ~(DSUM_W'(weight_carry) << shift_weight_q)
-        + (threshold[QW-1] ? '0 : wspan_up_q)
-        + DSUM_W'(DSUM_NEGATED);
   end
 
-  // STATE UPDATE
-  // step_q is freq_q - freq_hist_q, kept as a register so that the ramp
-  // correction f(b) - f(b-2) takes one add after the integral step.
-  logic signed [FREQ_W-1:0] step_q;
-  logic signed [FREQ_W-1:0] step_new;
-  logic signed [  FREQ_W:0] freq_diff;
+  svl_cpr_csa #(
+      .N(DSUM_TERMS),
+      .W(FREQ_W)
+  ) u_dsum (
+      .operand_i(dsum_term),
+      .sum_o    (dsum_new),
+      .carry_o  (dcarry_new)
+  );
 
-  assign step_new = FREQ_W'($signed(freq_step)) + FREQ_W'($signed(aid_step));
-  assign freq_diff = (FREQ_W + 1)'(step_q) + (FREQ_W + 1)'($signed(
-      freq_step
-  )) + (FREQ_W + 1)'($signed(
-      aid_step
-  ));
+  // FREQUENCY UPDATE
+  // f(b), the ramp correction of the next block f(b) - f(b-2) and the status
+  // take u(b) as operands and close it each with one add.
+  logic signed [FREQ_W-1:0] freq_new;
+  logic signed [FREQ_W-1:0] freq_diff;
+
+  assign freq_new = freq_clamped[BLOCK] + step_sum[BLOCK] + step_carry[BLOCK] + aid_up[BLOCK];
+  assign freq_diff = freq_clamped[BLOCK] + step_sum[BLOCK] + step_carry[BLOCK] + aid_up[BLOCK] +
+      ~freq_hist_q + FREQ_W'(1);
+
+  // STATE UPDATE
+  // A restart clears the state in the cycle before its first block reaches the
+  // loop, so no restart select sits in the loop cycle.
+  logic restart;
+
+  assign restart = tag_i.side.valid && tag_i.first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
       freq_hist_q <= '0;
-      step_q <= '0;
       dsum_q <= '0;
+      dcarry_q <= '0;
       dsum_hist_q <= '0;
+      dcarry_hist_q <= '0;
       delta_q <= '0;
-    end else if (tag_i.side.valid && tag_i.first) begin
+    end else if (restart) begin
       freq_q <= '0;
       freq_hist_q <= '0;
-      step_q <= '0;
       dsum_q <= '0;
+      dcarry_q <= '0;
       dsum_hist_q <= '0;
+      dcarry_hist_q <= '0;
       delta_q <= '0;
     end else if (tag.side.valid) begin
-      freq_hist_q <= freq_q;
-      dsum_hist_q <= dsum_prev;
-      if (tag.dpll_en) begin
-        freq_q  <= freq_new;
-        step_q  <= step_new;
-        dsum_q  <= dsum_new;
-        delta_q <= CORR_W'(freq_diff >>> (FRAC_W - CORR_FRAC_W));
-      end else begin
-        freq_q  <= '0;
-        step_q  <= -freq_q;
-        dsum_q  <= '0;
-        delta_q <= CORR_W'((-(FREQ_W + 1)'(freq_hist_q)) >>> (FRAC_W - CORR_FRAC_W));
+      freq_hist_q   <= freq_q[BLOCK];
+      dsum_hist_q   <= dsum_q;
+      dcarry_hist_q <= dcarry_q;
+      for (int c = 0; c < COPIES; c++) begin
+        freq_q[c]   <= tag.dpll_en ? freq_new : '0;
+        dsum_q[c]   <= tag.dpll_en ? dsum_new : '0;
+        dcarry_q[c] <= tag.dpll_en ? dcarry_new : '0;
       end
+      if (tag.dpll_en) delta_q <= CORR_W'(freq_diff >>> (PSI_FRAC_W - CORR_FRAC_W));
+      else delta_q <= CORR_W'((-freq_hist_q) >>> (PSI_FRAC_W - CORR_FRAC_W));
     end
   end
 
@@ -433,12 +424,12 @@ module svl_cpr_loop
     if (!rst_ni) begin
       psi_q <= '0;
       eps_threshold_q <= '0;
-    end else if (tag_i.side.valid && tag_i.first) begin
+    end else if (restart) begin
       psi_q <= '0;
       eps_threshold_q <= '0;
     end else if (tag.side.valid) begin
       psi_q <= tag.dpll_en ? psi_new : '0;
-      eps_threshold_q <= tag.dpll_en ? psi_new[FRAC_W+:QW] : '0;
+      eps_threshold_q <= tag.dpll_en ? psi_new[PSI_FRAC_W+:QW] : '0;
     end
   end
 
@@ -450,7 +441,7 @@ module svl_cpr_loop
     if (!rst_ni) begin
       stat_freq_q <= '0;
     end else if (tag.side.valid) begin
-      stat_freq_q <= tag.dpll_en ? PHASE_W'(freq_new >>> FRAC_W) : '0;
+      stat_freq_q <= tag.dpll_en ? PHASE_W'(freq_new >>> PSI_FRAC_W) : '0;
     end
   end
 
@@ -459,52 +450,98 @@ module svl_cpr_loop
   // RAMP FREQUENCY
   // The ramp reads freq_q or freq_hist_q as they will be in the next cycle, so
   // the choice is registered here rather than made on the wide ramp fan-out.
-  logic [LOOP_W-1:0] freq_next;
-  logic [LOOP_W-1:0] freq_hist_next;
-  logic [LOOP_W-1:0] ramp_freq_d;
+  logic [FREQ_W-1:0] freq_next;
+  logic [FREQ_W-1:0] freq_hist_next;
+  logic [FREQ_W-1:0] ramp_freq_d;
 
   always_comb begin
-    freq_next = LOOP_W'(freq_q);
-    freq_hist_next = LOOP_W'(freq_hist_q);
-    if (tag_i.side.valid && tag_i.first) begin
+    freq_next = freq_q[BLOCK];
+    freq_hist_next = freq_hist_q;
+    if (restart) begin
       freq_next = '0;
       freq_hist_next = '0;
     end else if (tag.side.valid) begin
-      freq_next = tag.dpll_en ? LOOP_W'(freq_new) : '0;
-      freq_hist_next = freq_prev;
+      freq_next = tag.dpll_en ? freq_new : '0;
+      freq_hist_next = freq_q[BLOCK];
     end
   end
 
   assign ramp_freq_d = ramp_zero_i ? '0 : ramp_newest_i ? freq_next : freq_hist_next;
 
-  // One copy per group of lanes keeps the fan-out of the ramp products low.
-  // The lane base takes (m+1) * f(b-1) from the frequency copies, formed in
-  // the loop cycle, and adds the newest step and aid as shifted operands.
-  for (genvar c = 0; c < RAMP_COPIES; c++) begin : g_ramp
-    (* keep *)logic [LOOP_W-1:0] ramp_freq_q;
-    (* keep *)logic [LOOP_W-1:0] freq_copy_q;
-    (* keep *)logic [LOOP_W-1:0] step_copy_q;
-    (* keep *)logic [LOOP_W-1:0] aid_copy_q;
+  for (genvar g = 0; g < GROUPS; g++) begin : g_ramp_freq
+    (* keep *) logic [LOOP_W-1:0] ramp_freq_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ramp_freq_q <= '0;
-        freq_copy_q <= '0;
-      end else begin
-        ramp_freq_q <= ramp_freq_d;
-        freq_copy_q <= freq_next;
+      if (!rst_ni) ramp_freq_q <= '0;
+      else ramp_freq_q <= LOOP_W'(ramp_freq_d >> AID_UP);
+    end
+
+    assign ramp_freq_o[g] = ramp_freq_q;
+  end
+
+  // LANE RAMP
+  // Each group reduces its four operands of u(b) to a pair, and every lane
+  // sums one shifted copy of the pair per set bit of its index. The pair is
+  // registered and closed by the next stage.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic [3:0][PSI_W-1:0] operand;
+    logic [PSI_W-1:0] freq_sum;
+    logic [PSI_W-1:0] freq_carry;
+
+    assign operand[0] = PSI_W'(freq_clamped[g]);
+    assign operand[1] = PSI_W'(step_sum[g]);
+    assign operand[2] = PSI_W'(step_carry[g]);
+    assign operand[3] = PSI_W'(aid_up[g]);
+
+    svl_cpr_csa #(
+        .N(4),
+        .W(PSI_W)
+    ) u_freq (
+        .operand_i(operand),
+        .sum_o    (freq_sum),
+        .carry_o  (freq_carry)
+    );
+
+    for (genvar j = 0; j < COPY_LANES && g * COPY_LANES + j < P; j++) begin : g_lane
+      localparam int M = g * COPY_LANES + j;
+      localparam int BITS = (M > 0) ? $countones(M) : 1;
+      logic [2*BITS-1:0][PSI_W-1:0] ramp_term;
+      logic [PSI_W-1:0] ramp_sum;
+      logic [PSI_W-1:0] ramp_carry;
+
+      always_comb begin
+        int n;
+        n = 0;
+        ramp_term = '0;
+        for (int i = 0; i < LOG_P; i++) begin
+          if ((M >> i) % 2 == 1) begin
+            ramp_term[n] = freq_sum << i;
+            ramp_term[n+1] = freq_carry << i;
+            n = n + 2;
+          end
+        end
       end
-    end
 
-    always_ff @(posedge clk_i) begin
-      step_copy_q <= freq_step;
-      aid_copy_q  <= aid_step;
-    end
+      svl_cpr_csa #(
+          .N(2 * BITS),
+          .W(PSI_W)
+      ) u_ramp (
+          .operand_i(ramp_term),
+          .sum_o    (ramp_sum),
+          .carry_o  (ramp_carry)
+      );
 
-    assign ramp_freq_o[c] = ramp_freq_q;
-    assign freq_copy_o[c] = freq_copy_q;
-    assign step_o[c] = step_copy_q;
-    assign aid_o[c] = aid_copy_q;
+      logic [PSI_W-1:0] ramp_sum_q;
+      logic [PSI_W-1:0] ramp_carry_q;
+
+      always_ff @(posedge clk_i) begin
+        ramp_sum_q   <= ramp_sum;
+        ramp_carry_q <= ramp_carry;
+      end
+
+      assign ramp_sum_o[M]   = ramp_sum_q;
+      assign ramp_carry_o[M] = ramp_carry_q;
+    end
   end
 
   // LANE ERRORS
@@ -516,13 +553,16 @@ module svl_cpr_loop
       else if (!diff[QW-1]) eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET);
       else eps_o[k] <= PRE_W'(diff) - PRE_W'(MID_OFFSET + MID_SPAN);
     end
-    psi_o   <= psi_cur;
-    delta_o <= delta_cur;
+    for (int g = 0; g < GROUPS; g++) begin
+      psi_o[g]   <= psi_q;
+      delta_o[g] <= delta_q;
+    end
   end
 
   `SVL_ASSERT(a_eps_threshold, eps_threshold_q == threshold, clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_lane_split, REST == 0 || (REST & (REST - 1)) == 0)
-  `SVL_ASSERT_INIT(a_step_slices, LOOP_W % STEP_SLICES == 0)
+  `SVL_ASSERT_INIT(a_ki_range, (1 << $bits(tag_i.ki_shift)) - 1 == KI_SHIFT_MAX)
+  `SVL_ASSERT_INIT(a_headroom, FREQ_W - 2 >= DSUM_LOG + KI_SHIFT_MAX && FREQ_W - 2 > LIMIT_LOG + 1)
   `SVL_ASSERT(a_state_holds_on_idle, !tag.side.valid |=> $stable(psi_q) && $stable(freq_q), clk_i,
               rst_ni)
   // lane data are not reset, so unknowns must never reach the loop state
