@@ -312,41 +312,43 @@ module svl_top
   );
 
   // CARRIER PHASE
-  sym_t [P-1:0] cpr_x;
-  sym_t [P-1:0] cpr_y;
-  sym_side_t    cpr_side;
+  // A loss of pilot lock comes back from the pilot status and re-arms the aid.
+  sym_t        [P-1:0] cpr_x;
+  sym_t        [P-1:0] cpr_y;
+  sym_side_t           cpr_side;
+  stat_pilot_t         pl_stat;
 
   svl_cpr #(
       .P(P)
   ) u_cpr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .restart_i  (chain_restart),
-      .cfg_i      (cfg.cpr),
-      .mod_i      (cfg.mod),
-      .x_i        (foe_x),
-      .y_i        (foe_y),
-      .side_i     (foe_side),
-      .foe_ph0_i  (foe_ph0),
-      .foe_dw_i   (foe_dw),
-      .x_o        (cpr_x),
-      .y_o        (cpr_y),
-      .side_o     (cpr_side),
-      .err_x_o    (err_x),
-      .err_y_o    (err_y),
-      .err_side_o (err_side),
-      .err_phase_o(err_phase),
-      .stat_o     (cpr_stat)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .restart_i   (chain_restart),
+      .pilot_lock_i(pl_stat.lock),
+      .cfg_i       (cfg.cpr),
+      .mod_i       (cfg.mod),
+      .x_i         (foe_x),
+      .y_i         (foe_y),
+      .side_i      (foe_side),
+      .foe_ph0_i   (foe_ph0),
+      .foe_dw_i    (foe_dw),
+      .x_o         (cpr_x),
+      .y_o         (cpr_y),
+      .side_o      (cpr_side),
+      .err_x_o     (err_x),
+      .err_y_o     (err_y),
+      .err_side_o  (err_side),
+      .err_phase_o (err_phase),
+      .stat_o      (cpr_stat)
   );
 
   // PILOT SYNC
-  sym_t        [P-1:0] pl_x;
-  sym_t        [P-1:0] pl_y;
-  logic        [P-1:0] pl_flag_x;
-  logic        [P-1:0] pl_flag_y;
-  logic        [  1:0] pl_lock;
-  side_t               pl_side;
-  stat_pilot_t         pl_stat;
+  sym_t  [P-1:0] pl_x;
+  sym_t  [P-1:0] pl_y;
+  logic  [P-1:0] pl_flag_x;
+  logic  [P-1:0] pl_flag_y;
+  logic  [  1:0] pl_lock;
+  side_t         pl_side;
 
   svl_pilot #(
       .P(P)

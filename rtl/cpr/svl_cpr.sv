@@ -9,6 +9,7 @@ module svl_cpr
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    restart_i,
+    input  logic      [        1:0] pilot_lock_i,
     input  cfg_cpr_t                cfg_i,
     input  mod_e                    mod_i,
     input  sym_t      [      P-1:0] x_i,
@@ -81,55 +82,56 @@ module svl_cpr
     end
   end
 
-  // DPLL CLEAR
-  // A no-lock count that expires on block b clears the DPLL of its
-  // polarization from block b + CLEAR_LEAD on. The blocks after b that have
-  // already entered are counted off, and the rest are let in until that
-  // block arrives. A restart whose first block comes no later drops the
-  // clear, because that block clears the DPLL anyway.
-  localparam int WAIT_W = $clog2(CLEAR_LEAD + 1);
-
+  // DPLL CLEAR AND RE-ARM
+  // A no-lock clear or a pilot-loss re-arm marks the next valid block to
+  // enter. A clear is dropped when a restart has already marked a later block
+  // than the one that expired, because that block clears the DPLL anyway.
   logic [1:0] nolock;
   logic [1:0] clear;
   logic [1:0] clear_wait_q;
-  logic [1:0][WAIT_W-1:0] clear_left_q;
+  logic [1:0] pilot_loss;
+  logic [1:0] pilot_lock_q;
+  logic [1:0] pilot_fall_q;
+  logic [1:0] loss_wait_q;
   logic [1:0][3:0] loop_age_q;
-  int entered;  // valid blocks behind the one that expired
-  logic started;  // a restart has reached or passed the input since then
+  logic started;
 
   cpr_tag_t [TAGS-1:0] tag;
 
   always_comb begin
-    entered = 0;
     started = restart_pending_q;
     for (int s = 1; s <= ST_AID; s++) begin
-      entered += int'(tag[s].side.valid);
       started |= tag[s].side.valid && tag[s].first;
     end
   end
 
-  for (genvar pol = 0; pol < 2; pol++) begin : g_clear
-    logic [WAIT_W-1:0] left;
-    logic due;
-
-    always_comb begin
-      due = (nolock[pol] && !started) || clear_wait_q[pol];
-      left = clear_wait_q[pol] ? clear_left_q[pol] : WAIT_W'(ST_AID - entered);
-      clear[pol] = side_i.valid && due && left == 0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pilot_lock_q <= '0;
+      pilot_fall_q <= '0;
+    end else begin
+      pilot_lock_q <= pilot_lock_i;
+      pilot_fall_q <= pilot_lock_q & ~pilot_lock_i;
     end
+  end
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_clear
+    logic clear_due;
+    logic loss_due;
+
+    assign clear_due = (nolock[pol] && !started) || clear_wait_q[pol];
+    assign loss_due = pilot_fall_q[pol] || loss_wait_q[pol];
+    assign clear[pol] = side_i.valid && clear_due;
+    assign pilot_loss[pol] = side_i.valid && loss_due;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         clear_wait_q[pol] <= 1'b0;
-        clear_left_q[pol] <= '0;
+        loss_wait_q[pol]  <= 1'b0;
         loop_age_q[pol]   <= '0;
       end else begin
-        if (restart_i || clear[pol]) begin
-          clear_wait_q[pol] <= 1'b0;
-        end else if (due) begin
-          clear_wait_q[pol] <= 1'b1;
-          clear_left_q[pol] <= side_i.valid ? left - 1'b1 : left;
-        end
+        clear_wait_q[pol] <= clear_due && !side_i.valid && !restart_i;
+        loss_wait_q[pol]  <= loss_due && !side_i.valid;
         if (side_i.valid) begin
           if (first || clear[pol]) loop_age_q[pol] <= 4'd1;
           else if (loop_age_q[pol] != 4'hf) loop_age_q[pol] <= loop_age_q[pol] + 4'd1;
@@ -163,7 +165,7 @@ module svl_cpr
     tag_in.reopen_shift = cfg.reopen_shift;
     tag_in.reopen_count = cfg.reopen_count;
     tag_in.clear = clear;
-    tag_in.pilot_loss = '0;
+    tag_in.pilot_loss = pilot_loss;
     tag_in.rearm = 1'b0;
     for (int pol = 0; pol < 2; pol++) begin
       tag_in.loop_age[pol] = (first || clear[pol]) ? 4'd0 : loop_age_q[pol];
@@ -212,6 +214,7 @@ module svl_cpr
         loop_tag[s] = tag[s];
         loop_tag[s].first = tag[s].first || tag[s].clear[pol];
         loop_tag[s].age = tag[s].loop_age[pol];
+        loop_tag[s].rearm = tag[s].pilot_loss[pol];
       end
     end
 
@@ -319,6 +322,9 @@ module svl_cpr
   // A stream may stop, but it must not resume right after two idles.
   `SVL_ASSERT(a_no_double_idle, side_i.valid ##1 !side_i.valid ##1 !side_i.valid |=> !side_i.valid,
               clk_i, rst_ni)
+  // A no-lock request comes with its expired block one stage past the aid.
+  `SVL_ASSERT(a_clear_lead, |nolock |-> tag[CLEAR_LEAD].side.valid, clk_i, rst_ni)
+  `SVL_ASSERT(a_clear_single, |(clear_wait_q & nolock) == 1'b0, clk_i, rst_ni)
   `SVL_ASSERT(a_error_follows, err_side_o.valid == $past(side_o.valid, LAT_CPR_ERR - LAT_CPR),
               clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_side_known, side_o, clk_i, rst_ni)

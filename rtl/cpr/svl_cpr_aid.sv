@@ -1,4 +1,4 @@
-// Frequency aid of one polarization: lane-difference detector, gate, lock and no-lock count.
+// Frequency aid of one polarization: lane-difference detector, two-rule gate, lock and no-lock count.
 module svl_cpr_aid
   import svl_pkg::*;
   import svl_cpr_pkg::*;
@@ -21,6 +21,11 @@ module svl_cpr_aid
   localparam int SUM_W = QW + LOG_P + 1;  // block sum, |A| <= P * 2^13
   localparam int THRESH_W = 16 + LOG_P + 1;
   localparam int HIST = AID_LAG;
+  localparam int REOPEN_SHIFT_MAX = 15;
+  localparam int REOPEN_RUN_W = 12;
+  localparam int SLOW_W = SUM_W + REOPEN_SHIFT_MAX + 1;  // |H| <= 2^k * (P * 2^13 + 1)
+  localparam int AVG_CMP_W = AID_AVG_W + 2;
+  localparam int SLOW_CMP_W = SLOW_W + 5;
 
   // LANE DIFFERENCES
   // Only the low QW bits of a difference are kept, which is the wrap to
@@ -74,60 +79,86 @@ module svl_cpr_aid
   // The gate reads only the aid fields of the block tag.
   /* verilator lint_off UNUSEDSIGNAL */
   cpr_tag_t tag;
+  cpr_tag_t tag_ahead;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [AID_AVG_W-1:0] average_q;
+  logic signed [SLOW_W-1:0] slow_q;  // reopen average, zero while the gate is on
   logic gate_on_q;
   logic [AID_RUN_W-1:0] run_q;
+  logic [REOPEN_RUN_W-1:0] up_q;
   logic [AID_IDLE_W-1:0] idle_q;
   logic hold_q;  // a DPLL clear is on its way, the no-lock count waits for it
   logic [HIST-1:0][LOOP_W-1:0] hist_q;  // aid increments, newest first
 
   assign tag = tag_i[ST_AID];
+  assign tag_ahead = tag_i[ST_AID-1];
+
+  // Both limits are formed a cycle ahead from the tag of the same block, so
+  // the gate cycle holds only the averages and their compares.
+  logic signed [AVG_CMP_W-1:0] close_limit_q;
+  logic signed [SLOW_CMP_W-1:0] reopen_limit_q;
+  logic reopen_on_q;
+
+  always_ff @(posedge clk_i) begin
+    close_limit_q <= AVG_CMP_W'(THRESH_W'(tag_ahead.aid_thresh) * THRESH_W'(P));
+    reopen_limit_q <= SLOW_CMP_W'(THRESH_W'(tag_ahead.reopen_thresh) * THRESH_W'(P)) <<
+        tag_ahead.reopen_shift;
+    reopen_on_q <= tag_ahead.reopen_thresh != '0;
+  end
 
   logic signed [AID_AVG_W-1:0] average_new;
+  logic signed [SLOW_W-1:0] slow_new;
   logic gate_on_new;
   logic [AID_RUN_W-1:0] run_new;
+  logic [REOPEN_RUN_W-1:0] up_new;
   logic [AID_IDLE_W-1:0] idle_new;
   logic fire;
   logic [LOOP_W-1:0] increment;
 
   always_comb begin
+    logic arm;
     logic signed [AID_AVG_W-1:0] average;
-    logic [AID_AVG_W-1:0] magnitude;
-    logic [THRESH_W-1:0] limit;
+    logic signed [SLOW_W-1:0] leak;
+    logic signed [AVG_CMP_W-1:0] twice;
+    logic signed [SLOW_CMP_W-1:0] scaled;
     logic gate_on;
     logic [AID_RUN_W-1:0] run;
+    logic [REOPEN_RUN_W-1:0] up;
     logic [AID_IDLE_W-1:0] idle;
     logic low;
     logic high;
-    logic [AID_RUN_W:0] run_next;
+    logic close;
+    logic reopen;
     logic [AID_IDLE_W-1:0] idle_next;
     logic held;
     logic due;
 
-    average = tag.first ? '0 : average_q;
-    gate_on = tag.first ? 1'b1 : gate_on_q;
-    run = tag.first ? '0 : run_q;
+    // Presets of a restart, a DPLL clear or a re-arm
+    arm = tag.first || (tag.rearm && !gate_on_q);
+    average = arm ? '0 : average_q;
+    leak = arm ? '0 : (slow_q >>> tag.reopen_shift);
+    gate_on = arm || gate_on_q;
+    run = arm ? '0 : run_q;
+    up = arm ? '0 : up_q;
     idle = tag.first ? '0 : idle_q;
 
+    // Averages and their sides
     average_new = average + AID_AVG_W'(sum_q) - (average >>> AID_AVG_SHIFT);
-    magnitude = average_new[AID_AVG_W-1] ? AID_AVG_W'(-average_new) : AID_AVG_W'(average_new);
-    limit = THRESH_W'(tag.aid_thresh) * THRESH_W'(P);
-    low = ({magnitude, 1'b0} < (AID_AVG_W + 1)'(limit));
-    high = (magnitude >= AID_AVG_W'(limit));
+    slow_new = (arm ? '0 : slow_q) + SLOW_W'(sum_q) - leak;
+    twice = AVG_CMP_W'(average_new) <<< 1;
+    scaled = SLOW_CMP_W'(slow_new) <<< 4;
+    low = (twice < close_limit_q) && (twice > -close_limit_q);
+    high = reopen_on_q && (scaled >= reopen_limit_q || scaled <= -reopen_limit_q);
 
-    if (gate_on) run_next = low ? run + 1'b1 : '0;
-    else run_next = high ? run + 1'b1 : '0;
-    if (run_next >= ((tag.aid_count == 0) ? (AID_RUN_W + 1)'(1) : (AID_RUN_W + 1)'(tag.aid_count))) begin
-      gate_on_new = !gate_on;
-      run_new = '0;
-    end else begin
-      gate_on_new = gate_on;
-      run_new = AID_RUN_W'(run_next);
-    end
+    // Close and reopen rules
+    close = gate_on && low && (32'(run) + 1 >= ((tag.aid_count == 0) ? 32'd1 : 32'(tag.aid_count)));
+    reopen = !gate_on && high &&
+        (32'(up) + 1 >= ((tag.reopen_count == 0) ? 32'd1 : 32'(tag.reopen_count)));
+    gate_on_new = gate_on ? !close : reopen;
+    run_new = (gate_on && low && !close) ? run + 1'b1 : '0;
+    up_new = (!gate_on && high && !reopen) ? up + 1'b1 : '0;
 
-    // The count and its compare are formed beside the gate, which then only
-    // selects them.
+    // No-lock count
     idle_next = (idle == '1) ? idle : idle + 1'b1;
     held = hold_q && !tag.first;
     due = !held && tag.nolock_blocks != 0 && idle_next == tag.nolock_blocks;
@@ -144,8 +175,10 @@ module svl_cpr_aid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       average_q <= '0;
+      slow_q <= '0;
       gate_on_q <= 1'b1;
       run_q <= '0;
+      up_q <= '0;
       idle_q <= '0;
       hold_q <= 1'b0;
       hist_q <= '0;
@@ -155,8 +188,10 @@ module svl_cpr_aid
       nolock_o <= 1'b0;
       if (tag.side.valid) begin
         average_q <= average_new;
+        slow_q <= gate_on_new ? '0 : slow_new;
         gate_on_q <= gate_on_new;
         run_q <= run_new;
+        up_q <= up_new;
         idle_q <= idle_new;
         hold_q <= fire || (hold_q && !tag.first);
         hist_q <= {hist_q[HIST-2:0], increment};
@@ -183,6 +218,12 @@ module svl_cpr_aid
 
   `SVL_ASSERT_INIT(a_aid_stages, ST_AID - ST_SUMS + 2 == AID_LAG)
   `SVL_ASSERT_INIT(a_aid_shift, FRAC_W - LOG_P - 15 >= 0)
+  `SVL_ASSERT_INIT(
+      a_slow_fits,
+      SLOW_W >= SUM_W + REOPEN_SHIFT_MAX + 1 && THRESH_W + REOPEN_SHIFT_MAX < SLOW_CMP_W)
   `SVL_ASSERT(a_clear_waits, nolock_o |-> hold_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_lock_is_gate, lock_o == !gate_on_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_reopen_state_closed, gate_on_q |-> slow_q == '0 && up_q == '0, clk_i, rst_ni)
+  `SVL_ASSERT(a_close_run_open, !gate_on_q |-> run_q == '0 && idle_q == '0, clk_i, rst_ni)
 
 endmodule
