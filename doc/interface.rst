@@ -296,6 +296,45 @@ beat made from a block of low power has its lock bits low. With a longer hold so
 beats can still carry a set lock bit. The pilot search also drops lock on its
 own after ``PILOT_CTRL.ERR_LIMIT`` pilot errors.
 
+Carrier lock and pilot loss
+---------------------------
+
+The carrier recovery of each polarization pulls in a residual frequency with
+a frequency aid and reports carrier lock (``STATUS.CPR_LOCK_X`` and
+``CPR_LOCK_Y``) while the aid is off. The aid switches off once its measure of
+the residual has stayed below ``CPR_AID.THRESH`` for ``CPR_AID.COUNT``
+blocks. It switches on again, and carrier lock falls, in three cases:
+
+- a slow average of the same measure stays at or above
+  ``CPR_REOPEN.REOPEN_THRESH`` for ``CPR_REOPEN.REOPEN_COUNT`` blocks,
+- the pilot search of the same polarization loses lock,
+- a start (relock, LOS or a timing acquisition time-out) or the no-lock
+  clear after ``CPR_NOLOCK`` blocks without carrier lock.
+
+A start and the no-lock clear also clear the carrier frequency. A loss of
+pilot lock keeps it, because the loop that lost the pilots is usually off by
+a frequency step only, which the aid then pulls in from where it stands.
+``doc/units/svl_cpr.rst`` gives the rules and ``doc/registers.rst`` the reset
+values.
+
+Seen at the ports, when the pilot lock of a polarization (``SNAP_PILOT``)
+falls while its carrier lock is set:
+
+- ``STATUS.CPR_LOCK`` of that polarization falls 35 cycles after the pilot
+  search left lock, or 36 when an idle cycle comes first, and
+  ``IRQ_STATUS.CPR_LOSS`` is set one cycle later. ``SNAP_CPR_LOCK`` counts the
+  loss.
+- ``SNAP_CPR`` keeps the frequency. The aid corrects it from the block after
+  and carrier lock returns once the residual has settled. The pilot search
+  then locks again on its own.
+- ``IRQ_STATUS.PILOT_LOSS`` is set only when its source is armed. A pilot
+  lock lost during start-up can therefore set ``CPR_LOSS`` alone.
+
+A pilot lock that falls while carrier lock is low changes nothing in the
+carrier recovery. Nor does the pilot lock lost at a start when
+``CPR_AID.COUNT`` is 5 or more, because the start has switched the aid on and
+it cannot switch off again before that loss arrives.
+
 Requests that meet
 ------------------
 
@@ -323,6 +362,14 @@ other. The cycle of a register access is its access phase.
    * - a commit and a relock in the same write, or a commit while the loops
        restart
      - both take effect; they are independent
+   * - a relock, a no-lock clear, a loss of pilot lock and a commit that
+       reach the carrier recovery with the same block
+     - the relock restarts both polarizations, which includes the clear and
+       the re-arm of the aid, and the clear includes the re-arm. The block is
+       processed with the configuration of its own epoch, so the order is
+       free.
+   * - a loss of pilot lock while carrier lock is low
+     - no effect on the carrier recovery
    * - a commit while LOS is set
      - taken as usual. The units switch configuration when the new epoch
        reaches them, and the loops acquire with it once LOS clears.

@@ -156,7 +156,9 @@ when the loops were locked. A timing acquisition time-out restarts the carrier
 recovery in the same way. PILOT_LOSS is never set by a start (reset, relock,
 LOS or a timing acquisition time-out), nor by a pilot lock lost before the
 first lock of that start in the equalizer's last phase. The pilot-lock loss count of
-``SNAP_EVENTS`` counts the same events.
+``SNAP_EVENTS`` counts the same events. A pilot lock lost while carrier lock
+is set switches the carrier recovery's frequency aid on again, so it also
+sets CPR_LOSS, during start-up as well.
 
 Register map
 ------------

@@ -44,6 +44,9 @@ Ports
    * - ``restart_i``
      - 1
      - restart pulse (relock, loss of signal or a timing acquisition restart)
+   * - ``pilot_lock_i``
+     - 2
+     - pilot lock per polarization, a falling edge re-arms the aid
    * - ``x_o``, ``y_o``
      - ``sym_t [P]``
      - rotated symbols
@@ -121,8 +124,9 @@ two per cycle and run beside V&V, so they add no latency.
 Blocks are numbered in the order in which valid blocks arrive. Block b is the
 b-th valid block since the last reset or restart, starting at b = 0. Every
 state update below is per valid block, so the results depend only on the
-sequence of valid blocks and never on where the idle cycles fall. Quantities
-of a block with negative number are zero.
+sequence of valid blocks and never on where the idle cycles fall, except for
+the block that a DPLL clear or a pilot-loss re-arm marks (see Frequency aid).
+Quantities of a block with negative number are zero.
 
 Number formats
 --------------
@@ -201,11 +205,19 @@ epoch.
    * - ``aid_shift``
      - aid gain, 0 to 15
    * - ``aid_count``
-     - blocks in a row on one side of the threshold that switch the gate.
+     - close count, blocks in a row below ``aid_thresh`` that close the gate.
        0 acts as 1.
    * - ``aid_thresh``
-     - residual frequency threshold of the gate in units of 2^-20 cycles per
+     - close threshold, residual frequency in units of 2^-20 cycles per
        symbol
+   * - ``reopen_thresh``
+     - reopen threshold, in the units of ``aid_thresh``. 0 never reopens the
+       gate.
+   * - ``reopen_shift``
+     - k, the slow average of the reopen rule runs over 2^k blocks, 0 to 15
+   * - ``reopen_count``
+     - reopen count, blocks in a row above ``reopen_thresh`` that reopen the
+       gate. 0 acts as 1.
    * - ``nolock_blocks``
      - blocks in a row with the gate on after which the DPLL is cleared, 0
        for never
@@ -229,7 +241,9 @@ zero, and the first valid block after the last high cycle starts the loops.
 
 The top drives ``restart_i`` on a relock, during loss of signal and on every
 restart of timing acquisition, so each of these clears the frequency and
-re-arms the aid of both polarizations.
+re-arms the aid of both polarizations. A DPLL clear after the no-lock count
+does the same for one polarization, and a loss of pilot lock re-arms the aid
+of one polarization and keeps its loop state (see Frequency aid).
 
 Ring classes
 ------------
@@ -446,9 +460,15 @@ Frequency aid
 
 The aid measures the residual frequency of every block from its lane errors
 ``eps_k`` (step 3, every ring class) and adds a multiple of it to the DPLL
-frequency while its gate is on. Block b of the aid is numbered like the loop,
-from the latest restart or DPLL clear, and the aid state of block -1 is
-``eps_(P-1) = 0``, ``G = 0``, gate on, ``run = 0`` and ``idle = 0``.
+frequency while its gate is on. The gate closes, which is CPR lock, once a
+fast average of the measure has stayed below the close threshold for the
+close count. While the gate is closed a much slower average of the same
+measure is kept, and the gate opens again only when that average has stayed
+above the reopen threshold for the reopen count, or when pilot lock is lost.
+
+Block b of the aid is numbered like the loop, from the latest restart or
+DPLL clear. The aid state of block -1 is ``eps_(P-1) = 0``, ``G = 0``,
+``H = 0``, gate on, ``run = 0``, ``up = 0`` and ``idle = 0``.
 
 1. Lane differences. ``d_0 = wrap14(eps_0(b) - eps_(P-1)(b-1))`` and
    ``d_k = wrap14(eps_k(b) - eps_(k-1)(b))`` for k = 1 to P-1, where
@@ -456,40 +476,95 @@ from the latest restart or DPLL clear, and the aid state of block -1 is
 2. Block sum. ``A(b) = d_0 + ... + d_(P-1)``. ``A(b) / P`` is the residual
    frequency in 16-bit angle units per symbol, unambiguous up to 1/(8T).
 3. Aid increment. ``a(b) = A(b) * 2^(24 - M - aid_shift)`` when ``aid_en`` is
-   set and the gate was on before block b, else ``a(b) = 0``. It enters the
-   block frequency ``u(b+5)`` of step 1, so the aid latency is five blocks.
+   set and the gate is on before block b, else ``a(b) = 0``. It enters the
+   frequency ``f(b+5)`` of step 1, so the aid latency is five blocks.
    Blocks below 5 get ``a(b-5) = 0``.
-4. Average. ``G(b) = G(b-1) + A(b) - (G(b-1) >> 3)``. ``G / 8`` follows the
-   block sum with a time constant of eight blocks.
-5. Sides. Block b is low when ``2 * |G(b)| < P * aid_thresh`` and high when
-   ``|G(b)| >= P * aid_thresh``, so the gate switches off below the threshold
-   and on again only from twice the threshold.
-6. Gate. ``run`` has 8 bits. With the gate on, ``run`` counts the low blocks
-   in a row (a block that is not low sets it to 0). With the gate off, it
-   counts the high blocks in a row. When ``run`` after the block is at least
-   ``max(aid_count, 1)``, the gate changes state and ``run`` is set to 0, so
-   an epoch that lowers ``aid_count`` below the current count switches the
-   gate at the next counted block.
+4. Fast average. ``G(b) = G(b-1) + A(b) - (G(b-1) >> 3)`` on every block.
+   ``G / 8`` follows the block sum with a time constant of eight blocks.
+5. Close rule. With the gate on before block b, the block is low when
+   ``2 * |G(b)| < P * aid_thresh``. ``run`` (8 bits) counts the low blocks in
+   a row, and a block that is not low sets it to 0. When ``run`` reaches
+   ``max(aid_count, 1)`` the gate closes and ``run`` is set to 0. An epoch
+   that lowers ``aid_count`` below the current ``run`` therefore closes the
+   gate at the next low block.
+6. Reopen rule. With the gate off before block b,
+   ``H(b) = H(b-1) + A(b) - (H(b-1) >> k)`` with ``k = reopen_shift``, and
+   the block is high when ``reopen_thresh`` is not zero and
+   ``16 * |H(b)| >= P * reopen_thresh * 2^k``. ``up`` (12 bits) counts the
+   high blocks in a row, and a block that is not high sets it to 0. When
+   ``up`` reaches ``max(reopen_count, 1)`` the gate opens and ``H`` and ``up``
+   are set to 0. With the gate on before block b, ``H`` and ``up`` stay 0.
 7. Lock. ``stat_o.lock[p]`` is high while the gate of polarization p is off.
-   It takes the gate state after the latest valid block that passed step 6,
-   and it is low after reset. The first block after a restart or a DPLL
-   clear starts from the gate on, so the lock bit normally falls there.
+   It takes the gate state after the latest valid block that passed steps 5
+   and 6, and it is low after reset. The first block after a restart or a
+   DPLL clear starts from the gate on, so the lock bit normally falls there.
 8. No-lock count. ``idle(b) = idle(b-1) + 1`` when the gate is on after
    block b, else 0, saturating at 2^16 - 1. When ``nolock_blocks`` is not
-   zero and ``idle(b)`` equals it, block ``b + 34`` of the same polarization
-   becomes the first block of a DPLL clear. ``idle`` stays 0 for the blocks
-   b + 1 to b + 33.
+   zero and ``idle(b)`` equals it, block b requests a DPLL clear of its
+   polarization. ``idle`` then stays 0 until a block 0 of the aid (the
+   cleared block or the first block of a restart) has passed this step.
+
+``H`` and ``up`` are zero whenever the gate closes, so the slow average
+starts afresh with the first block after a close and the residual of a
+pull-in never reaches it. ``H / 2^k`` follows the block sum with a time
+constant of 2^k blocks, and ``|H| <= 2^k * (P * 2^13 + 1)``. Both thresholds
+are in units of 2^-20 cycles per symbol, the unit of ``16 * A / P``. The
+close rule has no hysteresis of its own. The slow average and the long
+reopen count keep noise near the SNR of BER 1e-3 from reopening the gate,
+while a residual that the loop cannot hold still reopens it.
 
 The aid and the gate use the configuration of the block being processed, so
-a new epoch changes the gain, threshold and counts from its first block on
-without touching the gate state, the average or the counts.
+a new epoch changes the gain, thresholds, counts and ``k`` from its first
+block on without touching the gate state, the averages or the counts.
 
-A DPLL clear acts on one polarization as a restart acts on the DPLL. The
-cleared block is DPLL block 0. ``psi``, ``f``, ``D``, the ramp history and the
-aid state of that polarization restart from zero, so the gate is on again. The
-V&V state, the error phase counter, the block numbering of the other
-polarization and the latency are not affected. A restart whose first block
-is at or before the block that a clear waits for cancels that clear.
+DPLL clear and pilot-loss re-arm
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DPLL clear and a pilot-loss re-arm of polarization p are requests that
+travel as flags with a block. A request raised in cycle t marks the first
+valid block on the input ports in cycle t or later, and it waits for that
+block however long the input stays idle. These two flags are the only
+results that depend on where the idle cycles fall.
+
+- No-lock clear. Block b, on the input ports in cycle t_b, raises its request
+  in cycle t_b + 34. Without an idle cycle in between it marks block b + 34,
+  with one it marks block b + 33. A restart whose first block enters after
+  block b and no later than the block the request would mark cancels it.
+- Pilot-loss re-arm. When ``pilot_lock_i[p]`` is high in cycle t - 1 and low
+  in cycle t, the re-arm of p is raised in cycle t + 1.
+
+A block marked with a clear is DPLL block 0 of polarization p. ``psi``,
+``f``, ``D``, the ramp history and the aid state of that polarization restart
+from zero, so the gate is on again. The V&V state, the error phase counter,
+the other polarization and the latency are not affected.
+
+A block marked with a re-arm whose gate is off before it starts with
+``G = 0``, gate on, ``run = 0``, ``H = 0`` and ``up = 0``, so steps 3 to 8
+treat it like the first block after a restart. ``psi``, ``f``, ``D``, the
+ramp history, ``eps_(P-1)`` of the previous block and the increments ``a``
+already formed are kept. With the gate on the flag has no effect.
+
+The re-arm keeps the frequency. A loss of pilot lock with the gate off means
+that the loop slips on a residual beyond its reach, typically after a
+frequency step, and the aid only has to pull in that step. Clearing the
+frequency would make it pull in the whole offset again, up to 1/(8T) with
+the estimator off, and lose the data for that time. A frequency that is far
+off is still cleared by the no-lock count, which runs again from the re-arm.
+
+The top drives ``pilot_lock_i`` with ``stat_o.lock`` of svl_pilot, which falls
+in cycle t + 4 for the block that entered the pilot unit in cycle t, 37 cycles
+after it entered this unit. A loss of pilot lock found on block b of this
+unit therefore re-arms block b + 42, or b + 41 with an idle between, at the
+aid step in cycle 33 of that block, and its aid increment reaches the
+frequency five blocks later. A restart also takes the pilot lock down. That
+fall marks a block a few blocks after block 0, where the gate is still on
+unless ``aid_count`` is below 5, so it changes nothing.
+
+One block can carry a restart, a clear and a re-arm at once. A restart
+implies the clear of both polarizations and a clear implies the re-arm, so
+the block is block 0 of the DPLL and the aid. A commit landing on the same
+block only selects the configuration the block is processed with. None of
+the presets depends on the configuration, so the order is free.
 
 The aid gain acts on the block sum scaled by 2^-M like the integral sum, so
 in the large build it is 0.75 times the nominal 2^-aid_shift per block. The
@@ -497,7 +572,7 @@ lane errors of a block carry the ramp of ``f(b-3)`` and the proportional step
 of the previous block, and these terms largely cancel over the sum, which
 without wraps equals ``eps_(P-1)(b) - eps_(P-1)(b-1)``. The wraps of step 1
 are what count the quarter turns of a residual ramp and make the sum a
-frequency measure. After lock the sum reads about zero, and the average keeps
+frequency measure. After lock the sum reads about zero, and the averages keep
 single-block wraps from reaching the gate.
 
 Integral path by cycle
@@ -875,10 +950,9 @@ Known limits
 - Without the aid the loop pulls in up to about 0.03 cycles per symbol at
   P = 32, Kp = 2^-5 and Ki = 2^-7 in the floating-point model. The per-lane
   sum of the reference paper gets no further at these settings.
-- A gate threshold above the residual that the proportional path can hold
-  (about Kp/8 cycles per symbol) can leave the loop slipping with the gate
-  off, because the slipping loop reads below twice the threshold. The reset
-  thresholds lie below that bound.
+- A reopen threshold above the residual that the loop can hold leaves a
+  loop that slips on a smaller step with the gate off until pilot lock is
+  lost. The reset reopen thresholds lie below the measured reach.
 - The input must not resume after two idle cycles in a row (valid, idle, idle,
   valid), because the lookahead of the first block would then miss the next
   one. An assertion checks it. A stream that stops is allowed.
