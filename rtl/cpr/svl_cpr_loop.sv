@@ -48,7 +48,6 @@ module svl_cpr_loop
   localparam logic [FREQ_W-1:0] LIMIT = FREQ_W'(1) << LIMIT_LOG;
   localparam int AID_UP = PSI_FRAC_W - FRAC_W;
   localparam int DSUM_LOG = 46;  // the integral sum stays below 2^46 in magnitude
-  localparam int SHIFT_W = $clog2(PSI_W);
   localparam int ALIGN_W = $clog2(KI_SHIFT_MAX + 1);
   localparam int COPIES = GROUPS + 1;  // one per lane group and one for the block sums
   localparam int BLOCK = GROUPS;
@@ -236,8 +235,7 @@ module svl_cpr_loop
 
   // SHIFT AMOUNTS
   // P and MID_SPAN enter as one shifted operand per set bit, and a subtracted
-  // term as its complement, with the ones collected in a constant. Every
-  // shift amount is registered for the block a cycle ahead.
+  // term as its complement, with the ones collected in a constant.
   localparam int HIGH_LOG = $clog2(P + 1) - 1;
   localparam int REST = P - (1 << HIGH_LOG);
   localparam int REST_LOG = (REST > 0) ? $clog2(REST) : 0;
@@ -247,39 +245,30 @@ module svl_cpr_loop
   localparam int NEGATED = 2 + SPAN_BITS + TRI_BITS + ((REST > 0) ? 1 : 0);
   localparam int DSUM_NEGATED = 5 + TRI_BITS + ((REST > 0) ? 1 : 0);
 
-  logic [SHIFT_W-1:0] shift_high_q;
-  logic [SHIFT_W-1:0] shift_rest_q;
-  logic [SHIFT_W-1:0] shift_count_q;
-  logic [TRI_W-1:0][SHIFT_W-1:0] shift_delta_q;  // only the set bits of TRI are read
-  logic [TRI_W-1:0][SHIFT_W-1:0] shift_tri_q;  // integral sum
-  logic [QW-1:0][SHIFT_W-1:0] shift_span_q;  // only the set bits of MID_SPAN are read
-  logic [SHIFT_W-1:0] shift_weight_q;  // integral sum
+  // Every Kp shift is a fixed shift followed by 15 - kp_shift, a four-bit
+  // amount. The counts, the phase terms and the integral sum read separate
+  // copies of it.
+  localparam int KP_MAX = 15;
+
+  (* keep *)logic [3:0] up_count_q;
+  (* keep *)logic [3:0] up_phase_q;
+  (* keep *)logic [3:0] up_dsum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_high_q  <= SHIFT_W'(PSI_FRAC_W + HIGH_LOG);
-      shift_rest_q  <= SHIFT_W'(PSI_FRAC_W + REST_LOG);
-      shift_count_q <= SHIFT_W'(PSI_FRAC_W + QW);
-      for (int i = 0; i < TRI_W; i++) begin
-        shift_delta_q[i] <= SHIFT_W'(PSI_FRAC_W - CORR_FRAC_W + i);
-        shift_tri_q[i]   <= SHIFT_W'(SUM_FRAC_W + i);
-      end
-      for (int i = 0; i < QW; i++) shift_span_q[i] <= SHIFT_W'(PSI_FRAC_W + i);
-      shift_weight_q <= SHIFT_W'(SUM_FRAC_W);
+      up_count_q <= '0;
+      up_phase_q <= '0;
+      up_dsum_q  <= '0;
     end else begin
-      shift_high_q  <= SHIFT_W'(PSI_FRAC_W + HIGH_LOG) - SHIFT_W'(tag_i.kp_shift);
-      shift_rest_q  <= SHIFT_W'(PSI_FRAC_W + REST_LOG) - SHIFT_W'(tag_i.kp_shift);
-      shift_count_q <= SHIFT_W'(PSI_FRAC_W + QW) - SHIFT_W'(tag_i.kp_shift);
-      for (int i = 0; i < TRI_W; i++) begin
-        shift_delta_q[i] <= SHIFT_W'(PSI_FRAC_W - CORR_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
-        shift_tri_q[i]   <= SHIFT_W'(SUM_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
-      end
-      for (int i = 0; i < QW; i++) begin
-        shift_span_q[i] <= SHIFT_W'(PSI_FRAC_W + i) - SHIFT_W'(tag_i.kp_shift);
-      end
-      shift_weight_q <= SHIFT_W'(SUM_FRAC_W) - SHIFT_W'(tag_i.kp_shift);
+      up_count_q <= ~tag_i.kp_shift;
+      up_phase_q <= ~tag_i.kp_shift;
+      up_dsum_q  <= ~tag_i.kp_shift;
     end
   end
+
+  function automatic logic [PSI_W-1:0] phase_up(logic [PSI_W-1:0] value, int fixed, logic [3:0] up);
+    return (value << (fixed - KP_MAX)) << up;
+  endfunction
 
   // NEXT BLOCK-START PHASE
   // psi + Kp*S8 + P*u with S8 = A - P*p + L - 2H*n*(1 - p[13]) - TRI*delta/256,
@@ -292,18 +281,22 @@ module svl_cpr_loop
     logic [PSI_W-1:0] span_terms;  // alt and middle counts times MID_SPAN, bit by bit
     logic [PSI_W-1:0] delta_terms;  // TRI times the ramp correction, negated
     logic [PSI_W-1:0] freq_terms;  // P times the four operands of u(b)
-    threshold_high = ~(PSI_W'(threshold) << shift_high_q);
-    threshold_rest = (REST > 0) ? ~(PSI_W'(threshold) << shift_rest_q) : '0;
+    threshold_high = ~phase_up(PSI_W'(threshold), PSI_FRAC_W + HIGH_LOG, up_phase_q);
+    threshold_rest = (REST > 0) ? ~phase_up(PSI_W'(threshold), PSI_FRAC_W + REST_LOG, up_phase_q) :
+        '0;
     span_terms = '0;
     for (int i = 0; i < QW; i++) begin
       if (MID_SPAN[i]) begin
-        span_terms = span_terms + (PSI_W'(alt_count) << shift_span_q[i]) +
-            ~(PSI_W'(middle_count) << shift_span_q[i]);
+        span_terms = span_terms + phase_up(PSI_W'(alt_count), PSI_FRAC_W + i, up_count_q)
+            + ~phase_up(PSI_W'(middle_count), PSI_FRAC_W + i, up_count_q);
       end
     end
     delta_terms = '0;
     for (int i = 0; i < TRI_W; i++) begin
-      if (TRI[i]) delta_terms = delta_terms + ~(PSI_W'(delta_q) << shift_delta_q[i]);
+      if (TRI[i]) begin
+        delta_terms =
+            delta_terms + ~phase_up(PSI_W'(delta_q), PSI_FRAC_W - CORR_FRAC_W + i, up_phase_q);
+      end
     end
     freq_terms = (PSI_W'(freq_clamped[BLOCK]) << HIGH_LOG) + (PSI_W'(step_sum[BLOCK]) << HIGH_LOG) +
         (PSI_W'(step_carry[BLOCK]) << HIGH_LOG) + (PSI_W'(aid_up[BLOCK]) << HIGH_LOG);
@@ -312,16 +305,9 @@ module svl_cpr_loop
           (PSI_W'(step_sum[BLOCK]) << REST_LOG) + (PSI_W'(step_carry[BLOCK]) << REST_LOG) +
           (PSI_W'(aid_up[BLOCK]) << REST_LOG);
     end
-    psi_new = psi_q
-        + sum_up_q
-        + threshold_high
-        + threshold_rest
-        + (PSI_W'(below_count) << shift_count_q)
-        + span_terms
-        + ~(threshold[QW-1] ? '0 : span_up_q)
-        + delta_terms
-        + freq_terms
-        + PSI_W'(NEGATED);
+    psi_new = psi_q + sum_up_q + threshold_high + threshold_rest +
+        phase_up(PSI_W'(below_count), PSI_FRAC_W + QW, up_count_q) + span_terms + ~(
+        threshold[QW-1] ? '0 : span_up_q) + delta_terms + freq_terms + PSI_W'(NEGATED);
   end
 
   // INTEGRAL SUM
@@ -344,15 +330,15 @@ module svl_cpr_loop
     dsum_term[4] = FREQ_W'(count_sum) << SUM_FRAC_W;
     dsum_term[5] = FREQ_W'(count_carry) << SUM_FRAC_W;
     dsum_term[6] = ~wsum_up_q;
-    dsum_term[7] = ~(FREQ_W'(weight_sum) << shift_weight_q);
-    dsum_term[8] = ~(FREQ_W'(weight_carry) << shift_weight_q);
+    dsum_term[7] = ~((FREQ_W'(weight_sum) << (SUM_FRAC_W - KP_MAX)) << up_dsum_q);
+    dsum_term[8] = ~((FREQ_W'(weight_carry) << (SUM_FRAC_W - KP_MAX)) << up_dsum_q);
     dsum_term[9] = threshold[QW-1] ? '0 : wspan_up_q;
     dsum_term[10] = FREQ_W'(DSUM_NEGATED);
     n = 11;
     for (int i = 0; i < TRI_W; i++) begin
       if (TRI[i]) begin
         dsum_term[n] = ~(FREQ_W'(delta_q) << (CORR_FRAC_W + i));
-        dsum_term[n+1] = FREQ_W'(threshold) << shift_tri_q[i];
+        dsum_term[n+1] = (FREQ_W'(threshold) << (SUM_FRAC_W + i - KP_MAX)) << up_dsum_q;
         n = n + 2;
       end
     end
