@@ -118,6 +118,9 @@ def quantize(z, rms, width, rng=None, noise=0.0):
 
 
 # CHAIN MODEL
+PILOT_STAT_LAG = 4  # cycles from a pilot input block to its stat_o
+
+
 def lat_pilot(p):
     return (256 + p - 1) // p + 6
 
@@ -194,6 +197,7 @@ class ChainModel:
         beats = []
         cpr_state = {"pending": None, "restart": False, "epoch": None, "cfg": None}
         pilot_state = {"restart": False}
+        pilot_lock = [0, 0]
         pilot_epoch = {}
         demap_state = {"restart": False, "epoch": None, "working": None}
         for c in range(cycles):
@@ -247,6 +251,12 @@ class ChainModel:
                 released = pilot_model.block(rec["out"][0], rec["out"][1], rec["epoch"], cfg["pilot"],
                                              pilot_state["restart"], tag=c + lp)
                 pilot_state["restart"] = False
+
+                # a pilot lock fall shows on stat_o four cycles later and re-arms the CPR aid
+                for pol, lock in enumerate(pilot_model.status()["lock"]):
+                    if pilot_lock[pol] and not lock:
+                        cpr_model.pilot_loss(pol, c + PILOT_STAT_LAG)
+                    pilot_lock[pol] = lock
             if c in pilot_epoch:
                 released += pilot_model.release(c)
             for out in released:
@@ -276,7 +286,7 @@ class ChainModel:
         from model import cpr
         (x, y) = block["out"]
         result, errors, phase = model.block((x, y), nxt["out"], block["mode"], block["ph0"], block["dw"],
-                                            block["cfg"], next_mod)
+                                            block["cfg"], next_mod, cycle=block["cycle"])
         c = block["cycle"]
         out[c + cpr.LAT_OUT] = {"valid": True, "epoch": block["epoch"], "out": result}
         if trace is not None:

@@ -51,15 +51,34 @@ def qpsk_errors(sym, bits, psi):
 # BIT-TRUE MODEL
 LAT_OUT = 37
 LAT_ERR = 38
-FREQ_LIMIT = 1 << 37  # 1/(8T) in the format of psi
 AID_DELAY = 5  # blocks from an aid block sum to the frequency that takes it
-NOLOCK_CLEAR_DELAY = 34  # blocks from the no-lock count reaching its limit to the DPLL clear
+CLEAR_CYCLES = 34  # cycles from a block's no-lock request to the block it clears
+REARM_CYCLES = 1  # cycles from a pilot lock fall to the re-arm request
 IDLE_MAX = (1 << 16) - 1
+UP_MAX = (1 << 12) - 1
 AID_SHIFT_DEFAULT, AID_COUNT_DEFAULT, AID_THRESH_DEFAULT, NOLOCK_DEFAULT = 3, 16, 1049, 1536
+REOPEN_THRESH_DEFAULT = {32: 2048, 96: 1536}
+REOPEN_SHIFT_DEFAULT, REOPEN_COUNT_DEFAULT = 8, 64
 W = 14
 MASK40 = (1 << 40) - 1
 AT = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5]
 SIN_TABLE = np.floor(4096 * np.sin(2 * np.pi * np.arange(257) / 1024) + 0.5).astype(np.int64)
+
+
+def loop_bits(p):
+    """M and F of a build: the block sum scale and the fraction bits of the loop."""
+    m_bits = (p - 1).bit_length()
+    return m_bits, 47 + m_bits
+
+
+def reset_cfg(p, **overrides):
+    """cfg_cpr_t at the register reset values of a build."""
+    cfg = dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if p == 32 else 6, ki_shift=10, l2=0, aid_en=1,
+               aid_shift=AID_SHIFT_DEFAULT, aid_count=AID_COUNT_DEFAULT, aid_thresh=AID_THRESH_DEFAULT,
+               nolock_blocks=NOLOCK_DEFAULT, reopen_thresh=REOPEN_THRESH_DEFAULT[p],
+               reopen_shift=REOPEN_SHIFT_DEFAULT, reopen_count=REOPEN_COUNT_DEFAULT)
+    cfg.update(overrides)
+    return cfg
 
 # 16QAM RINGS
 QAM_D = 229
@@ -135,9 +154,13 @@ def signed(v, width):
 class CprPolarization:
     def __init__(self, p):
         self.p = p
+        self.m_bits, self.frac = loop_bits(p)
+        self.wrap = 1 << (16 + self.frac)
+        self.limit = 1 << (self.frac + 13)  # 1/(8T)
         self.clear()
         self.lock = False
         self.stat_freq = 0
+        self.rearm_at = []
 
     def clear(self):
         p = self.p
@@ -146,17 +169,27 @@ class CprPolarization:
         self.raw = 0
         self.clear_dpll()
         self.clear_at = None
+        self.hold_idle = False
 
     def clear_dpll(self):
         self.psi = 0
-        self.f_hist = [0, 0, 0]  # f(b-1), f(b-2), f(b-3), signed
+        self.f_hist = [0, 0, 0]  # f(b-1), f(b-2), f(b-3), signed, F fraction bits
         self.d_hist = [0, 0]  # D(b-1), D(b-2)
         self.aid_hist = [0] * AID_DELAY  # a(b-1) .. a(b-5)
         self.last_eps = 0
         self.average = 0
+        self.idle = 0
+        self.rearm()
+
+    def rearm(self):
         self.aid_on = True
         self.run = 0
-        self.idle = 0
+        self.slow = 0
+        self.up = 0
+
+    def pilot_loss(self, cycle):
+        """pilot_lock_i of this polarization fell in this cycle."""
+        self.rearm_at.append(cycle + REARM_CYCLES)
 
     def vv_phase(self, v, next_v, cfg):
         p = self.p
@@ -178,36 +211,37 @@ class CprPolarization:
         self.carry, self.raw = int(u[-1]), int(r[-1])
         return u
 
+    def flags(self, cycle):
+        """Clear and re-arm requests that mark the block entering in this cycle."""
+        if self.clear_at is not None and cycle >= self.clear_at:
+            self.clear_at = None
+            self.hold_idle = False
+            self.clear_dpll()
+        marked = [t for t in self.rearm_at if t <= cycle]
+        if marked:
+            self.rearm_at = [t for t in self.rearm_at if t > cycle]
+            if not self.aid_on:
+                self.average = 0
+                self.rearm()
+
     def dpll_phase(self, phi, cfg, ring=None):
-        p = self.p
-        if self.clear_at is not None:
-            self.clear_at -= 1
-            if self.clear_at == 0:
-                self.clear_dpll()
-                self.clear_at = None
+        p, frac = self.p, self.frac
         enabled = bool(cfg["dpll_en"])
         kp, ki = cfg["kp_shift"], cfg["ki_shift"]
         lat = 2 if cfg["l2"] else 1
-        m_bits = (p - 1).bit_length()
         k = np.arange(p, dtype=np.int64)
 
         # frequency
-        shift = ki + m_bits - 8
-        d_used = self.d_hist[lat - 1]
-        step = d_used >> shift if shift >= 0 else d_used << -shift
-        jump = int(signed(step & MASK40, 40))
-        boost = self.aid_hist[-1]
-        if self.f_hist[0] >= FREQ_LIMIT:
-            jump, boost = min(jump, 0), min(boost, 0)
-        elif self.f_hist[0] < -FREQ_LIMIT:
-            jump, boost = max(jump, 0), max(boost, 0)
-        f_now = self.f_hist[0] + jump + boost if enabled else 0
-        block_freq = f_now & MASK40
+        stored = self.f_hist[0]
+        clamped = max(-self.limit, min(self.limit, stored))
+        jump = self.d_hist[lat - 1] << (31 - ki)
+        f_now = clamped + jump + (self.aid_hist[-1] << (frac - 24)) if enabled else 0
+        block_freq = f_now % self.wrap
 
         # ramp and lane errors
-        g = self.f_hist[2] & MASK40
+        g = (self.f_hist[2] >> (frac - 24)) & MASK40
         c = ((((np.asarray(phi, dtype=np.int64) << 24) - k * g) & MASK40) >> 24) % (1 << W)
-        low = (self.psi >> 24) % (1 << W)
+        low = (self.psi >> frac) % (1 << W)
         ring = np.full(p, OUTER) if ring is None else np.asarray(ring)
         t = (c - low) % (1 << W)
         middle = np.where(t < (1 << (W - 1)), MIDDLE_NEAR, MIDDLE_FAR)
@@ -215,67 +249,91 @@ class CprPolarization:
 
         # ramp correction, sums and lane phases
         if enabled:
-            delta = int(signed((self.f_hist[0] - self.f_hist[2]) >> 16, 24))
+            delta = int(signed((self.f_hist[0] - self.f_hist[2]) >> (frac - 8), 24))
             total8 = int(eps.sum()) * (1 << 8) - (p * (p - 1) // 2) * delta
             weighted = int(((p - 1 - k) * eps).sum())
             d_now = total8 * (1 << 8) - weighted * (1 << (16 - kp))
-            pre8 = np.cumsum(eps * (1 << 8) - k * delta)
-            lanes = ((self.psi + pre8 * (1 << (16 - kp)) + k * block_freq) & MASK40) >> 24
-            self.psi = (self.psi + total8 * (1 << (16 - kp)) + p * block_freq) & MASK40
+            lanes = self.lane_phases(eps, delta, block_freq, kp)
+            self.psi = (self.psi + total8 * (1 << (frac - 8 - kp)) + p * block_freq) % self.wrap
         else:
             d_now = 0
             lanes = np.zeros(p, dtype=np.int64)
             self.psi = 0
         self.f_hist = [f_now] + self.f_hist[:2]
         self.d_hist = [d_now] + self.d_hist[:1]
+        self.stat_freq = f_now
+        self.eps = eps
+        return lanes
 
-        # frequency aid
+    def lane_phases(self, eps, delta, block_freq, kp):
+        """w_m >> F, with the lane base kept to 24 fraction bits as in the unit."""
+        frac, shift = self.frac, self.frac - 8 - kp
+        base = [((self.psi + m * block_freq - (m * (m + 1) // 2) * delta * (1 << shift)) % self.wrap)
+                >> (frac - 24) for m in range(self.p)]
+        prefix = np.cumsum(eps) << (24 - kp)
+        return ((np.array(base, dtype=np.int64) + prefix) >> 24) % (1 << 16)
+
+    def aid(self, eps, cfg, cycle):
+        p = self.p
         diffs = np.diff(np.concatenate(([self.last_eps], eps)))
         aid_sum = int(signed(diffs, W).sum())
         self.last_eps = int(eps[-1])
-        increment = aid_sum << (24 - m_bits - cfg["aid_shift"]) if cfg["aid_en"] and self.aid_on else 0
+        increment = aid_sum << (24 - self.m_bits - cfg["aid_shift"]) if cfg["aid_en"] and self.aid_on else 0
         self.aid_hist = [increment] + self.aid_hist[:-1]
         self.average += aid_sum - (self.average >> 3)
-        self.gate(cfg)
-        self.lock = not self.aid_on
-        self.stat_freq = f_now
-        return lanes % (1 << 16)
 
-    def gate(self, cfg):
-        p = self.p
-        level = abs(self.average)
+        # close and reopen rules
         if self.aid_on:
-            side = 2 * level < p * cfg["aid_thresh"]
+            self.run = self.run + 1 if 2 * abs(self.average) < p * cfg["aid_thresh"] else 0
+            if self.run >= max(cfg["aid_count"], 1):
+                self.aid_on = False
+                self.run = 0
         else:
-            side = level >= p * cfg["aid_thresh"]
-        self.run = self.run + 1 if side else 0
-        if self.run >= max(cfg["aid_count"], 1):
-            self.aid_on = not self.aid_on
-            self.run = 0
-        if self.clear_at is not None:
+            k, thresh = cfg.get("reopen_shift", 0), cfg.get("reopen_thresh", 0)
+            self.slow += aid_sum - (self.slow >> k)
+            high = thresh and 16 * abs(self.slow) >= (p * thresh) << k
+            self.up = min(self.up + 1, UP_MAX) if high else 0
+            if self.up >= max(cfg.get("reopen_count", 0), 1):
+                self.rearm()
+        self.lock = not self.aid_on
+
+        # no-lock count
+        if self.hold_idle:
             self.idle = 0
         elif self.aid_on:
             self.idle = min(self.idle + 1, IDLE_MAX)
         else:
             self.idle = 0
         if cfg["nolock_blocks"] and self.idle == cfg["nolock_blocks"]:
-            self.clear_at = NOLOCK_CLEAR_DELAY
+            self.clear_at = cycle + CLEAR_CYCLES
+            self.hold_idle = True
 
-    def block(self, re, im, next_re, next_im, cfg, next_mod=None):
-        """next_mod is the format of the next valid block, whose rings are its own."""
+    def block(self, re, im, next_re, next_im, cfg, next_mod=None, cycle=None):
+        """next_mod is the format of the next valid block, whose rings are its own. cycle is the
+        block's input cycle, which places clears and re-arms; without it blocks follow each other."""
         mod = cfg.get("mod", 0)
         ring = rings(re, im, mod)
         next_ring = rings(next_re, next_im, mod if next_mod is None else next_mod)
         theta = cordic_angle(re, im)
         v = ring_fourth_power(re, im, ring)
         vv = self.vv_phase(v, ring_fourth_power(next_re, next_im, next_ring), cfg)
-        phi = (theta - vv) % (1 << 16)
-        dpll = self.dpll_phase(phi, cfg, ring)
+        dpll = self.dpll_block((theta - vv) % (1 << 16), cfg, ring, cycle)
         return (dpll + vv) % (1 << 16)
+
+    def dpll_block(self, phi, cfg, ring=None, cycle=None):
+        """DPLL and aid of one block on its input phases; alone, it stands for runs with V&V off throughout."""
+        cycle = self.blocks_seen if cycle is None else cycle
+        self.blocks_seen = cycle + 1
+        self.flags(cycle)
+        dpll = self.dpll_phase(phi, cfg, ring)
+        self.aid(self.eps, cfg, cycle)
+        return dpll
+
+    blocks_seen = 0
 
     @property
     def freq(self):
-        return int(signed(self.stat_freq >> 24, 16))
+        return int(signed(self.stat_freq >> self.frac, 16))
 
 
 def rotate_out(re, im, phase):
@@ -333,7 +391,10 @@ class CprModel:
     def lock(self):
         return [int(pol.lock) for pol in self.pols]
 
-    def block(self, pols, next_pols, mode, ph0, dw, cfg, next_mod=None):
+    def pilot_loss(self, pol, cycle):
+        self.pols[pol].pilot_loss(cycle)
+
+    def block(self, pols, next_pols, mode, ph0, dw, cfg, next_mod=None, cycle=None):
         """pols and next_pols: ((re, im) of X, (re, im) of Y) as int64 arrays; cfg carries mod."""
         p = self.p
         phase_c = self.count % 4
@@ -341,7 +402,7 @@ class CprModel:
         foe_phase = (ph0 + lanes * dw) % (1 << 16)
         out, err = [], []
         for state, (re, im), (next_re, next_im) in zip(self.pols, pols, next_pols):
-            phase = state.block(re, im, next_re, next_im, cfg, next_mod)
+            phase = state.block(re, im, next_re, next_im, cfg, next_mod, cycle)
             out.append(rotate_out(re, im, phase))
             err.append(equalizer_error(re[lanes], im[lanes], phase[lanes], foe_phase, mode, cfg.get("mod", 0)))
         self.count += 1

@@ -40,21 +40,30 @@ class Aid:
     shift: gain 2^-shift on the block sum of wrapped lane-error differences,
       scaled by 2^-ceil(log2(P)) as the integral sum is.
     thresh: residual frequency in cycles per symbol below which a block counts
-      towards switching the aid off. It switches on again from twice this value.
-    count: consecutive blocks on one side that switch the aid.
+      towards closing the gate.
+    count: consecutive blocks below thresh that close the gate.
+    reopen_thresh: residual frequency of the slow average from which a block
+      counts towards reopening the gate, 0 never.
+    reopen_shift: the slow average runs over 2^reopen_shift blocks, only while
+      the gate is closed, and starts from zero at every close.
+    reopen_count: consecutive blocks at or above reopen_thresh that reopen it.
     lag: blocks from the measuring block to the frequency it updates.
     nolock: blocks with the aid on after which the loop state is cleared, 0 never.
     smooth: the gate compares a leaky average of the block measure with
       weight 2^-smooth on the newest block.
     """
 
-    def __init__(self, shift=4, thresh=0.004, count=16, lag=5, nolock=0, smooth=3):
+    def __init__(self, shift=4, thresh=0.004, count=16, lag=5, nolock=0, smooth=3, reopen_thresh=0.0,
+                 reopen_shift=8, reopen_count=64):
         self.shift = shift
         self.smooth = smooth
         self.thresh = thresh
         self.count = count
         self.lag = lag
         self.nolock = nolock
+        self.reopen_thresh = reopen_thresh
+        self.reopen_shift = reopen_shift
+        self.reopen_count = reopen_count
 
 
 def lane_error(v, middle):
@@ -107,6 +116,8 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
     gate_on = True
     run = 0
     average = 0.0
+    slow = 0.0
+    up = 0
     unlocked = 0
     start = 0  # first block after the latest clear
 
@@ -118,11 +129,8 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
         mid = None if middle is None else middle[b * p:(b + 1) * p]
         step = ki * deltas[b - l] / scale if b - l >= start else 0.0
         boost = aids[b - aid.lag] if aid is not None and b - aid.lag >= start else 0.0
-        previous = freq_of(b - 1)
-        if abs(previous) >= FREQ_LIMIT:
-            # the limit drops an increment that moves the frequency further out
-            step = 0.0 if step * previous > 0 else step
-            boost = 0.0 if boost * previous > 0 else boost
+        # the stored frequency enters the update clamped to the limit
+        previous = float(np.clip(freq_of(b - 1), -FREQ_LIMIT, FREQ_LIMIT))
         freq = previous + step + boost
         if ramp_lag is None:
             err = lane_error(seg - psi - lanes * freq, mid)
@@ -150,14 +158,16 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
         measure = float(np.sum(diffs))
         aids.append(measure / aid_scale * 2.0**-aid.shift if gate_on else 0.0)
         average += (measure - average) * 2.0**-aid.smooth
-        residual = abs(average) / p / (2 * np.pi)
         if gate_on:
-            run = run + 1 if residual < aid.thresh else 0
+            run = run + 1 if abs(average) / p / (2 * np.pi) < aid.thresh else 0
+            if run >= max(aid.count, 1):
+                gate_on, run, slow, up = False, 0, 0.0, 0
         else:
-            run = run + 1 if residual >= 2 * aid.thresh else 0
-        if run >= max(aid.count, 1):
-            gate_on = not gate_on
-            run = 0
+            slow += (measure - slow) * 2.0**-aid.reopen_shift
+            high = aid.reopen_thresh and abs(slow) / p / (2 * np.pi) >= aid.reopen_thresh
+            up = up + 1 if high else 0
+            if up >= max(aid.reopen_count, 1):
+                gate_on, slow, up = True, 0.0, 0
         unlocked = unlocked + 1 if gate_on else 0
         gates.append(gate_on)
         if aid.nolock and unlocked >= aid.nolock:
@@ -166,8 +176,10 @@ def parallel_dpll(theta, p, kp, ki, l=1, mean=True, ramp_lag=None, aid=None, lan
             psi = 0.0
             last_err = 0.0
             average = 0.0
+            slow = 0.0
             gate_on = True
             run = 0
+            up = 0
             unlocked = 0
     return out
 
@@ -244,8 +256,10 @@ def acquisition(p, kp, ki, aid, offset, snr_db, blocks, seed, source=qpsk):
 
 
 RESET_AID = {
-    32: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5),
-    96: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5),
+    32: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=2048 / 2**20, reopen_shift=8,
+            reopen_count=64),
+    96: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=1536 / 2**20, reopen_shift=8,
+            reopen_count=64),
 }
 SETTINGS = [
     ("P=32 Kp=2^-4 Ki=2^-7", 32, 2**-4, 2**-7),
