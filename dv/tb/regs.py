@@ -35,6 +35,7 @@ EQ_CORR = 0x09C
 CPR_AID = 0x0A0
 CPR_NOLOCK = 0x0A4
 TL_ACQ = 0x0A8
+CPR_REOPEN = 0x0AC
 SNAP_FE_AGC = 0x100
 SNAP_FE = 0x104
 SNAP_TL = 0x108
@@ -144,6 +145,7 @@ def reset_values(p):
         CPR_AID: (fields(en=(1, 0), shift=(3, 4), count=(16, 8), thresh=(1049, 16)), 0xFFFFFFF1),
         CPR_NOLOCK: (1536, 0xFFFF),
         TL_ACQ: (1024 if small else 384, 0xFFFF),
+        CPR_REOPEN: (fields(thresh=(2048 if small else 1536, 0), shift=(8, 16), count=(64, 20)), 0xFFFFFFFF),
         IRQ_ENABLE: (0, 0x1F),
     }
     ro = {

@@ -25,6 +25,7 @@ def reset_fields(p):
     los, lock, cent = word[regs.FE_LOS], word[regs.TL_LOCK], word[regs.TL_CENT]
     cma, conv, foe = word[regs.EQ_CMA_LEN], word[regs.EQ_CONV], word[regs.FOE_CTRL]
     cpr, pilot, aid = word[regs.CPR_CTRL], word[regs.PILOT_CTRL], word[regs.CPR_AID]
+    reopen = word[regs.CPR_REOPEN]
     return {
         "fe": dict(dc_en=bits(fe, 0, 1), dc_shift=bits(fe, 4, 4), agc_en=bits(fe, 8, 1), agc_shift=bits(fe, 12, 4),
                    agc_target=word[regs.FE_AGC_TARGET], iq_shift=bits(fe, 24, 4), los_low=bits(los, 0, 16),
@@ -42,7 +43,8 @@ def reset_fields(p):
         "cpr": dict(vv_en=bits(cpr, 0, 1), dpll_en=bits(cpr, 1, 1), l2=bits(cpr, 2, 1), vv_n=bits(cpr, 8, 5),
                     kp_shift=bits(cpr, 16, 4), ki_shift=bits(cpr, 24, 5), aid_en=bits(aid, 0, 1),
                     aid_shift=bits(aid, 4, 4), aid_count=bits(aid, 8, 8), aid_thresh=bits(aid, 16, 16),
-                    nolock_blocks=bits(word[regs.CPR_NOLOCK], 0, 16)),
+                    nolock_blocks=bits(word[regs.CPR_NOLOCK], 0, 16), reopen_thresh=bits(reopen, 0, 16),
+                    reopen_shift=bits(reopen, 16, 4), reopen_count=bits(reopen, 20, 12)),
         "pilot": dict(spacing=bits(pilot, 0, 9), lock_count=bits(pilot, 12, 4), err_limit=bits(pilot, 16, 6),
                       diff_en=bits(pilot, 24, 1)),
         "demap": dict(noise_shift=word[regs.DEMAP_CTRL]),

@@ -58,6 +58,7 @@ class Stream:
         self.restart = np.zeros(self.cycles, dtype=np.int64)
         self.cfg = [None] * self.cycles
         self.mod = np.zeros(self.cycles, dtype=np.int64)
+        self.pilot_lock = np.zeros((self.cycles, 2), dtype=np.int64)
 
     def set_cfg(self, cycle, mod=None, **cfg):
         for t in range(cycle, self.cycles):
@@ -87,6 +88,7 @@ class Stream:
                 "foe_ph0_i": int(self.ph0[c]),
                 "foe_dw_i": int(self.dw[c]),
                 "restart_i": int(self.restart[c]) if t < self.cycles else 0,
+                "pilot_lock_i": int(self.pilot_lock[c, 0] | self.pilot_lock[c, 1] << 1),
             })
         return out
 
@@ -96,6 +98,8 @@ class Stream:
         The last block has no lookahead, so it is left out unless V&V is off.
         """
         model = cpr.CprModel(self.p) if model is None else model
+        for t, pol in zip(*np.nonzero(self.pilot_lock[:-1] > self.pilot_lock[1:])):
+            model.pilot_loss(int(pol), int(t) + 1)
         slots = np.flatnonzero(self.valid)
         results = []
         working = None
@@ -115,7 +119,7 @@ class Stream:
             out, err, phase = model.block(
                 ((self.x[0, t], self.x[1, t]), (self.y[0, t], self.y[1, t])),
                 ((self.x[0, nxt], self.x[1, nxt]), (self.y[0, nxt], self.y[1, nxt])),
-                int(self.mode[t]), int(self.ph0[t]), int(self.dw[t]), working[1], next_mod)
+                int(self.mode[t]), int(self.ph0[t]), int(self.dw[t]), working[1], next_mod, cycle=int(t))
             results.append((t, out, err, phase))
         return results, model
 

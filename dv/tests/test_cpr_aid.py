@@ -15,7 +15,6 @@ IMPULSE_ANGLE = 0.75  # rad, inside the quarter turn around pi/4
 IMPULSE_AT = 6
 AID_DELAY = 5
 RAIL = 1 << 13  # 1/(8T) in stat_o.freq units
-NOLOCK_DELAY = 34  # blocks from the no-lock count reaching its limit to the cleared block
 
 
 def quiet_lanes(p, angle=0.0):
@@ -56,7 +55,7 @@ class Recorder(cpr.CprModel):
         self.restarts = []
 
     def snapshot(self):
-        return {"freq": tuple((pol.f_hist[0] >> 24) % (1 << 16) for pol in self.pols),
+        return {"freq": tuple((pol.f_hist[0] >> pol.frac) % (1 << 16) for pol in self.pols),
                 "lock": tuple(int(pol.lock) for pol in self.pols),
                 "aid": tuple(int(pol.aid_on) for pol in self.pols)}
 
@@ -264,18 +263,20 @@ async def test_relock_during_acquisition(dut):
     dut._log.info("restart after block %d: model state before %s, after %s", last_old, before, after)
 
 
-def expected_clears(limit, blocks, restart_after=None):
-    """Cleared blocks with the gate held on: the count reaches the limit, the clear follows NOLOCK_DELAY
-    blocks later and counting starts again from the cleared block. A restart after block r cancels a
-    waiting clear and starts the count at block r + 1."""
+def expected_clears(limit, slots, restart_after=None):
+    """Cleared blocks with the gate held on. The count reaches the limit on block r, whose request marks
+    the first block entering CLEAR_CYCLES cycles after it, and counting starts again from the cleared
+    block. A restart after block r cancels a waiting clear and starts the count at block r + 1."""
     clears, start = [], 0
     while True:
         trigger = start + limit - 1
-        clear = trigger + NOLOCK_DELAY
+        if trigger >= len(slots):
+            return clears
+        clear = int(np.searchsorted(slots, slots[trigger] + cpr.CLEAR_CYCLES))
         if restart_after is not None and start <= restart_after < clear:
             start, restart_after = restart_after + 1, None
             continue
-        if clear >= blocks:
+        if clear >= len(slots):
             return clears
         clears.append(clear)
         start = clear
@@ -294,10 +295,10 @@ async def test_nolock_timeout(dut):
     blocks = 170
     stream = acquisition_stream(p, blocks, 151, offset=0.2, snr_db=3.0)
     stream.set_cfg(0, **aid_cfg(setting, aid_thresh=0, nolock_blocks=limit))
-    restart_after = 2 * (limit + NOLOCK_DELAY) + limit + 5
+    restart_after = 2 * (limit + cpr.CLEAR_CYCLES) + limit + 5
     slots = np.flatnonzero(stream.valid)
     stream.restart[slots[restart_after]] = 1
-    expected = expected_clears(limit, blocks - 1, restart_after)
+    expected = expected_clears(limit, slots[:blocks - 1], restart_after)
     records, _, model = await run_and_check(dut, stream)
     history = model.history
     assert len(expected) >= 3, expected
@@ -309,10 +310,10 @@ async def test_nolock_timeout(dut):
 
 @cocotb.test()
 async def test_frequency_rail(dut):
-    """With the aid at full gain the frequency overshoots past +/-1/(8T) and stops there.
+    """With the aid at full gain the frequency overshoots past +/-1/(8T) and is held near it.
 
-    The aid's five-block delay lets the frequency pass the limit by up to one increment, after which
-    every outward step is dropped, so the frequency holds until the aid turns it back.
+    The stored frequency enters every update clamped to the limit, so a value beyond it is at most one
+    integral step and one aid increment out, and the next update starts from the limit itself.
     """
     p = build_p(dut)
     setting = stated(p)
@@ -322,9 +323,11 @@ async def test_frequency_rail(dut):
         records, _, model = await run_and_check(dut, stream)
         freqs = [int(cpr.signed(h["freq"][0], 16)) for h in model.history]
         dut._log.info("offset %+.1f/T: frequency %s", 0.1 * sign, freqs[:20])
-        held = [a for a, b in zip(freqs, freqs[1:]) if a == b and a * sign >= RAIL]
-        assert held, f"the model never held the frequency at or beyond the rail: {freqs}"
+        beyond = [b for b, f in enumerate(freqs) if f * sign >= RAIL]
+        assert beyond, f"the model never reached the rail: {freqs}"
         assert max(abs(f) for f in freqs) < 2 * RAIL, f"the frequency ran far past the rail: {freqs}"
+        after = [freqs[b + 1] * sign for b in beyond if b + 1 < len(freqs)]
+        assert all(f > 0 for f in after), f"a frequency beyond the rail was followed by a wrap: {freqs}"
 
 
 @cocotb.test()

@@ -41,7 +41,7 @@ def expected_cfg(shadow, active_bank):
     tl, eq, cma = shadow[regs.TL_CTRL], shadow[regs.EQ_CTRL], shadow[regs.EQ_CMA_LEN]
     foe, cpr, pilot = shadow[regs.FOE_CTRL], shadow[regs.CPR_CTRL], shadow[regs.PILOT_CTRL]
     los, tl_lock, cent, conv = shadow[regs.FE_LOS], shadow[regs.TL_LOCK], shadow[regs.TL_CENT], shadow[regs.EQ_CONV]
-    aid = shadow[regs.CPR_AID]
+    aid, reopen = shadow[regs.CPR_AID], shadow[regs.CPR_REOPEN]
     frac_words = (regs.FE_FRAC_XI, regs.FE_FRAC_XQ, regs.FE_FRAC_YI, regs.FE_FRAC_YQ)
     frac = sum(shadow[addr] << (32 * lane) for lane, addr in enumerate(frac_words))
     sub = {
@@ -69,7 +69,9 @@ def expected_cfg(shadow, active_bank):
                            l2=field(cpr, 2, 1), vv_n=field(cpr, 8, 5), kp_shift=field(cpr, 16, 4),
                            ki_shift=field(cpr, 24, 5), aid_en=field(aid, 0, 1), aid_shift=field(aid, 4, 4),
                            aid_count=field(aid, 8, 8), aid_thresh=field(aid, 16, 16),
-                           nolock_blocks=field(shadow[regs.CPR_NOLOCK], 0, 16)),
+                           nolock_blocks=field(shadow[regs.CPR_NOLOCK], 0, 16),
+                           reopen_thresh=field(reopen, 0, 16), reopen_shift=field(reopen, 16, 4),
+                           reopen_count=field(reopen, 20, 12)),
         "pilot": pack_struct(STRUCTS["cfg_pilot_t"], spacing=field(pilot, 0, 9), lock_count=field(pilot, 12, 4),
                              err_limit=field(pilot, 16, 6), diff_en=field(pilot, 24, 1)),
         "demap": pack_struct(STRUCTS["cfg_demap_t"], noise_shift=field(shadow[regs.DEMAP_CTRL], 0, 4)),
@@ -223,6 +225,7 @@ async def test_regs_commit(dut):
         regs.CPR_CTRL: rw[regs.CPR_CTRL][0] ^ 0x01000000,
         regs.PILOT_CTRL: rw[regs.PILOT_CTRL][0] ^ 0x2000,
         regs.DEMAP_CTRL: 5,
+        regs.CPR_REOPEN: 0x0403A5C3,
     }
     for addr, value in new.items():
         await env.write(addr, value)
