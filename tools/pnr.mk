@@ -31,6 +31,7 @@ pnr-synth:
 	$(GATESYN) tools/synth.tcl top $(UNIT) param P=$(P) filelist $(FILELIST) sdc $(SYNTH_SDC) \
 	  out $(PNR_DIR)/synth threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
 	  blackbox "$(SYNTH_BLACKBOX)" stages $(PNR_DIR)/synth/stages same_polarity 1 \
+	  period "$(SYNTH_PERIOD)" \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -40 $(PNR_DIR)/synth/synth.log; exit 1)
 	@cat $(PNR_DIR)/synth/summary.txt
 

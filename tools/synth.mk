@@ -11,6 +11,8 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/svl.sdc
 SYNTH_PART_SDC = syn/svl_part.sdc
 SYNTH_THREADS ?= 4
+# Period that gatesyn builds for, if shorter than the SDC clock (empty: the clock).
+SYNTH_PERIOD ?=
 
 # The macros' own simulation models are in the file list, so they are named as
 # black boxes and bind to their Liberty cells.
@@ -26,6 +28,7 @@ define synth_run
 	$(GATESYN) tools/synth.tcl top $(1) param "$(2)" filelist $(FILELIST) sdc $(or $(5),$(SYNTH_SDC)) \
 	  out $(3) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
 	  macros "$(SYNTH_MACROS)" blackbox "$(or $(4),$(SYNTH_BLACKBOX))" \
+	  period "$(SYNTH_PERIOD)" \
 	  > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
 	@cat $(3)/summary.txt
 endef

@@ -1,5 +1,6 @@
 # WORDS
-set settings [dict create param {} blackbox {} macros {} dont_use {} threads 4 stages {} same_polarity 0]
+set settings [dict create param {} blackbox {} macros {} dont_use {} threads 4 stages {} same_polarity 0 \
+  period {}]
 foreach {name value} $argv {
   dict set settings $name $value
 }
@@ -73,6 +74,11 @@ set synth_options {}
 if {[dict get $settings stages] ne ""} {
   lappend synth_options -stages [dict get $settings stages]
 }
+# A shorter build period leaves the netlist room for the wires that the
+# report charges by fan-out. The reports still time against the SDC clock.
+if {[dict get $settings period] ne ""} {
+  lappend synth_options -period [dict get $settings period]
+}
 synthesize {*}$synth_options
 
 # REPORTS
@@ -122,6 +128,9 @@ puts $summary "parameters        [dict get $settings param]"
 puts $summary "cells             $cells ($registers registers)"
 puts $summary "slack, estimate   $estimate_slack ps (layout estimate with clock tree)"
 puts $summary "slack, report     [format %.1f [worst_slack -max]] ps (ideal clock, fan-out wires)"
+if {[dict get $settings period] ne ""} {
+  puts $summary "built for         [dict get $settings period] ps"
+}
 puts $summary "worst path        $startpoint -> $endpoint"
 close $summary
 
