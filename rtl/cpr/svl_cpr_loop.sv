@@ -88,8 +88,12 @@ module svl_cpr_loop
 
   // The block sum and span enter already scaled by Kp, and the alignment of
   // the integral sum is one left shift by 31 - ki_shift.
-  (* keep *) logic [COPIES-1:0][ALIGN_W-1:0] align_q;
-  (* keep *) logic [COPIES-1:0] l2_q;
+  // Each slice of each half of the pair has its own copy of the shift, so no
+  // register drives a whole shifter.
+  localparam int SLICES = 4;
+  localparam int SLICE_W = (FREQ_W + SLICES - 1) / SLICES;
+
+  (* keep *) logic [COPIES-1:0][1:0][SLICES-1:0][ALIGN_W-1:0] align_q;
   logic [PSI_W-1:0] sum_up_q;
   logic [PSI_W-1:0] span_up_q;
   logic signed [FREQ_W-1:0] wsum_up_q;
@@ -108,26 +112,30 @@ module svl_cpr_loop
     if (!rst_ni) begin
       tag <= '0;
       align_q <= '0;
-      l2_q <= '0;
     end else begin
       tag <= tag_i;
       for (int c = 0; c < COPIES; c++) begin
-        align_q[c] <= ALIGN_W'(KI_SHIFT_MAX - int'(tag_i.ki_shift));
-        l2_q[c] <= tag_i.l2;
+        for (int s = 0; s < SLICES; s++) begin
+          align_q[c][0][s] <= ALIGN_W'(KI_SHIFT_MAX - int'(tag_i.ki_shift));
+          align_q[c][1][s] <= ALIGN_W'(KI_SHIFT_MAX - int'(tag_i.ki_shift));
+        end
       end
     end
   end
 
   // STATE
-  // The integral sum pair, its history for l = 2 and the frequency have one
-  // copy per lane group for the ramp and one for the block sums.
+  // The frequency and the integral sum pair that the next block takes have
+  // one copy per lane group for the ramp and one for the block sums. The pair
+  // is chosen by l as it is registered, from the newest sum or the one before.
   logic [PSI_W-1:0] psi_q;  // block-start phase of the next block
   (* keep *) logic signed [COPIES-1:0][FREQ_W-1:0] freq_q;
   logic signed [FREQ_W-1:0] freq_hist_q;
-  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dsum_q;  // integral sum of the latest block, sum half
-  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dcarry_q;  // and carry half
-  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dsum_hist_q;
-  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] dcarry_hist_q;
+  logic [FREQ_W-1:0] dsum_q;  // integral sum of the latest block, sum half
+  logic [FREQ_W-1:0] dcarry_q;  // and carry half
+  logic [FREQ_W-1:0] dsum_hist_q;
+  logic [FREQ_W-1:0] dcarry_hist_q;
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] taken_sum_q;  // D(b-l) for the next block
+  (* keep *) logic [COPIES-1:0][FREQ_W-1:0] taken_carry_q;
   logic signed [CORR_W-1:0] delta_q;  // ramp correction for the next block
   logic [QW-1:0] threshold;
 
@@ -148,8 +156,16 @@ module svl_cpr_loop
       above = !freq_q[c][FREQ_W-1] && |freq_q[c][FREQ_W-2:LIMIT_LOG];
       below = freq_q[c][FREQ_W-1] && !(&freq_q[c][FREQ_W-2:LIMIT_LOG]);
       freq_clamped[c] = above ? LIMIT : below ? -LIMIT : freq_q[c];
-      step_sum[c] = (l2_q[c] ? dsum_hist_q[c] : dsum_q[c]) << align_q[c];
-      step_carry[c] = (l2_q[c] ? dcarry_hist_q[c] : dcarry_q[c]) << align_q[c];
+      for (int s = 0; s < SLICES; s++) begin
+        logic [FREQ_W-1:0] shifted_sum;
+        logic [FREQ_W-1:0] shifted_carry;
+        shifted_sum   = taken_sum_q[c] << align_q[c][0][s];
+        shifted_carry = taken_carry_q[c] << align_q[c][1][s];
+        for (int i = s * SLICE_W; i < (s + 1) * SLICE_W && i < FREQ_W; i++) begin
+          step_sum[c][i]   = shifted_sum[i];
+          step_carry[c][i] = shifted_carry[i];
+        end
+      end
       aid_up[c] = FREQ_W'($signed(aid_q[c])) << AID_UP;
     end
   end
@@ -370,32 +386,63 @@ module svl_cpr_loop
 
   assign restart = tag_i.side.valid && tag_i.first;
 
+  logic [FREQ_W-1:0] dsum_next;
+  logic [FREQ_W-1:0] dcarry_next;
+  logic [FREQ_W-1:0] dsum_hist_next;
+  logic [FREQ_W-1:0] dcarry_hist_next;
+
+  always_comb begin
+    dsum_next = dsum_q;
+    dcarry_next = dcarry_q;
+    dsum_hist_next = dsum_hist_q;
+    dcarry_hist_next = dcarry_hist_q;
+    if (restart) begin
+      dsum_next = '0;
+      dcarry_next = '0;
+      dsum_hist_next = '0;
+      dcarry_hist_next = '0;
+    end else if (tag.side.valid) begin
+      dsum_next = tag.dpll_en ? dsum_new : '0;
+      dcarry_next = tag.dpll_en ? dcarry_new : '0;
+      dsum_hist_next = dsum_q;
+      dcarry_hist_next = dcarry_q;
+    end
+  end
+
+  // The block entering the loop registers chooses its pair now, idle or not,
+  // so the choice is right whenever a valid block reaches the loop cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dsum_q <= '0;
+      dcarry_q <= '0;
+      dsum_hist_q <= '0;
+      dcarry_hist_q <= '0;
+      taken_sum_q <= '0;
+      taken_carry_q <= '0;
+    end else begin
+      dsum_q <= dsum_next;
+      dcarry_q <= dcarry_next;
+      dsum_hist_q <= dsum_hist_next;
+      dcarry_hist_q <= dcarry_hist_next;
+      for (int c = 0; c < COPIES; c++) begin
+        taken_sum_q[c]   <= tag_i.l2 ? dsum_hist_next : dsum_next;
+        taken_carry_q[c] <= tag_i.l2 ? dcarry_hist_next : dcarry_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
       freq_hist_q <= '0;
-      dsum_q <= '0;
-      dcarry_q <= '0;
-      dsum_hist_q <= '0;
-      dcarry_hist_q <= '0;
       delta_q <= '0;
     end else if (restart) begin
       freq_q <= '0;
       freq_hist_q <= '0;
-      dsum_q <= '0;
-      dcarry_q <= '0;
-      dsum_hist_q <= '0;
-      dcarry_hist_q <= '0;
       delta_q <= '0;
     end else if (tag.side.valid) begin
-      freq_hist_q   <= freq_q[BLOCK];
-      dsum_hist_q   <= dsum_q;
-      dcarry_hist_q <= dcarry_q;
-      for (int c = 0; c < COPIES; c++) begin
-        freq_q[c]   <= tag.dpll_en ? freq_new : '0;
-        dsum_q[c]   <= tag.dpll_en ? dsum_new : '0;
-        dcarry_q[c] <= tag.dpll_en ? dcarry_new : '0;
-      end
+      freq_hist_q <= freq_q[BLOCK];
+      for (int c = 0; c < COPIES; c++) freq_q[c] <= tag.dpll_en ? freq_new : '0;
       if (tag.dpll_en) delta_q <= CORR_W'(freq_diff >>> (PSI_FRAC_W - CORR_FRAC_W));
       else delta_q <= CORR_W'((-freq_hist_q) >>> (PSI_FRAC_W - CORR_FRAC_W));
     end
@@ -549,8 +596,13 @@ module svl_cpr_loop
   `SVL_ASSERT_INIT(a_lane_split, REST == 0 || (REST & (REST - 1)) == 0)
   `SVL_ASSERT_INIT(a_ki_range, (1 << $bits(tag_i.ki_shift)) - 1 == KI_SHIFT_MAX)
   `SVL_ASSERT_INIT(a_headroom, FREQ_W - 2 >= DSUM_LOG + KI_SHIFT_MAX && FREQ_W - 2 > LIMIT_LOG + 1)
-  `SVL_ASSERT(a_state_holds_on_idle, !tag.side.valid |=> $stable(psi_q) && $stable(freq_q), clk_i,
-              rst_ni)
+  // A restart or DPLL clear presets the state in the cycle before its first
+  // block reaches the loop, which can be an idle loop cycle.
+  logic idle_hold;
+
+  assign idle_hold = !tag.side.valid && !restart;
+
+  `SVL_ASSERT(a_state_holds_on_idle, idle_hold |=> $stable(psi_q) && $stable(freq_q), clk_i, rst_ni)
   // lane data are not reset, so unknowns must never reach the loop state
   `SVL_ASSERT(a_state_known, tag.side.valid |=> !$isunknown({psi_q, freq_q, dsum_q, delta_q}),
               clk_i, rst_ni)
