@@ -31,7 +31,9 @@ class Setting:
     def cfg(self):
         return dict(vv_en=0, vv_n=0, dpll_en=1, kp_shift=self.kp_shift, ki_shift=self.ki_shift, l2=self.l2,
                     aid_en=1, aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
-                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT)
+                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT,
+                    reopen_thresh=cpr.REOPEN_THRESH_DEFAULT[self.p], reopen_shift=cpr.REOPEN_SHIFT_DEFAULT,
+                    reopen_count=cpr.REOPEN_COUNT_DEFAULT)
 
 
 # Small build at the stated gains and at Kp = 2^-5. The large build keeps the small build's
@@ -41,6 +43,12 @@ STATED = Setting("small, Kp 2^-4, Ki 2^-7", 32, 10.24e9, 4, 7)
 HALF_KP = Setting("small, Kp 2^-5, Ki 2^-7", 32, 10.24e9, 5, 7)
 LARGE = Setting("large, Kp 2^-6, Ki 2^-8", 96, 30.72e9, 6, 8)
 SETTINGS = {"stated": STATED, "half": HALF_KP, "large": LARGE}
+RESET = {32: Setting("small, reset gains Kp 2^-5, Ki 2^-10", 32, 10.24e9, 5, 10),
+         96: Setting("large, reset gains Kp 2^-6, Ki 2^-10", 96, 30.72e9, 6, 10)}
+BER_SNR_DB = {"qpsk": 11.4, "16qam": 19.4}
+
+# Pull-in reach of the loop without the aid at the reset gains, cycles per symbol (make cpr-reach)
+REACH = {32: 0.00275, 96: 0.0008}
 
 
 # STIMULUS
@@ -79,13 +87,13 @@ def parallel_decisions(setting, rx, **overrides):
     blocks = len(re) // p
     state = cpr.CprPolarization(p)
     cfg = dict(setting.cfg(), **overrides)
-    out = np.empty(blocks * p, dtype=complex)
+    theta = cpr.cordic_angle(re, im)
+    phase = np.empty(blocks * p, dtype=np.int64)
     for b in range(blocks):
         lanes = slice(b * p, (b + 1) * p)
-        phase = state.block(re[lanes], im[lanes], re[lanes], im[lanes], cfg)
-        zr, zi = cpr.rotate_out(re[lanes], im[lanes], phase)
-        out[lanes] = zr + 1j * zi
-    return out
+        phase[lanes] = state.dpll_block(theta[lanes], cfg)
+    zr, zi = cpr.rotate_out(re[:blocks * p], im[:blocks * p], phase)
+    return zr + 1j * zi
 
 
 def lock_trace(setting, rx, **overrides):
@@ -94,10 +102,10 @@ def lock_trace(setting, rx, **overrides):
     re, im = fixed(rx)
     state = cpr.CprPolarization(p)
     cfg = dict(setting.cfg(), **overrides)
+    theta = cpr.cordic_angle(re, im)
     locks = []
     for b in range(len(re) // p):
-        lanes = slice(b * p, (b + 1) * p)
-        state.block(re[lanes], im[lanes], re[lanes], im[lanes], cfg)
+        state.dpll_block(theta[b * p:(b + 1) * p], cfg)
         locks.append(bool(state.lock))
     return locks
 
@@ -143,12 +151,21 @@ def snr_at_ber(decide, stim, start_db=SNR_START_DB):
         value = ber(snr)
     while value > BER_TARGET:
         low, low_ber = snr, value
-        snr += SNR_STEP_DB if value < 20 * BER_TARGET else 4 * SNR_STEP_DB
+        coarse = value >= 20 * BER_TARGET
+        snr += 4 * SNR_STEP_DB if coarse else SNR_STEP_DB
         if snr > SNR_MAX_DB and low < SNR_MAX_DB:
             snr = SNR_MAX_DB
         if snr > SNR_MAX_DB:
             return None
         value = ber(snr)
+        if coarse and value <= BER_TARGET and snr - low > SNR_STEP_DB:
+            # A slip at the low end must not stretch the interpolation over 2 dB, so the coarse
+            # interval is walked again in fine steps.
+            snr, value = low, low_ber
+            while value > BER_TARGET:
+                low, low_ber = snr, value
+                snr += SNR_STEP_DB
+                value = ber(snr)
     if snr == start_db:
         low, low_ber = snr - SNR_STEP_DB, ber(snr - SNR_STEP_DB)
     high, high_ber = snr, value
@@ -163,9 +180,9 @@ def capture_point(setting, offset, seed=1, symbols=ACQUIRE + MEASURE, serial=Tru
     return parallel, snr_at_ber(serial_decisions, stim) if serial else None
 
 
-def jitter_point(setting, jitter_hz, seed=1, symbols=ACQUIRE + MEASURE):
+def jitter_point(setting, jitter_hz, seed=1, symbols=ACQUIRE + MEASURE, **overrides):
     stim = stimulus(seed, symbols, setting.baud, jitter_hz=jitter_hz)
-    parallel = snr_at_ber(lambda rx: parallel_decisions(setting, rx), stim)
+    parallel = snr_at_ber(lambda rx: parallel_decisions(setting, rx, **overrides), stim)
     serial = snr_at_ber(serial_decisions, stim)
     penalty = None if parallel is None or serial is None else parallel - serial
     return parallel, serial, penalty
@@ -188,18 +205,25 @@ def capture_sweep(setting, offsets, symbols=ACQUIRE + MEASURE):
 
 
 def jitter_sweep(setting, amplitudes_hz, symbols=ACQUIRE + MEASURE):
-    missed = []
+    """Penalty against the serial loop with the aid at its reset settings and with the aid off.
+
+    Returns the amplitudes that miss the penalty limit and those at which the aid makes the loop worse."""
+    missed, worse = [], []
     print(f"jitter at {JITTER_RATE_HZ / 1e6:g} MHz, {setting.name}: SNR (dB) at BER 1e-3")
-    print("Aj (MHz)  parallel  serial  penalty")
+    print("Aj (MHz)  parallel  serial  penalty  aid off  penalty")
     for amp in amplitudes_hz:
         parallel, serial, penalty = jitter_point(setting, amp, symbols=symbols)
-        print(f"{amp / 1e6:8.0f}  {fmt(parallel):>8}  {fmt(serial):>6}  {fmt(penalty):>7}")
+        plain, _, plain_penalty = jitter_point(setting, amp, symbols=symbols, aid_en=0)
+        print(f"{amp / 1e6:8.0f}  {fmt(parallel):>8}  {fmt(serial):>6}  {fmt(penalty):>7}  {fmt(plain):>7}  "
+              f"{fmt(plain_penalty):>7}", flush=True)
         if penalty is None or penalty > PENALTY_LIMIT_DB:
             missed.append(amp)
-    return missed
+        if plain is not None and (parallel is None or parallel > plain):
+            worse.append(amp)
+    return missed, worse
 
 
-AID_VARIANTS = (("reset", {}), ("off", {"aid_en": 0}), ("2x thresh", {"aid_thresh": 2 * cpr.AID_THRESH_DEFAULT}))
+AID_VARIANTS = (("reset", {}), ("off", {"aid_en": 0}), ("no reopen", {"reopen_thresh": 0}))
 GATE_SNR_DB = 10.0
 
 
@@ -218,12 +242,218 @@ def aid_cost(setting, symbols=ACQUIRE + MEASURE):
         print(f"{label:<9}  {fmt(row[0]):>5}  {fmt(row[1]):>9}  {changes:>7}")
 
 
+# REACH AND GATE
+REACH_BLOCKS = 8192
+REACH_TAIL = 1024
+REACH_GRID = {32: np.round(np.arange(0.0015, 0.00451, 0.00025), 5), 96: np.round(np.arange(0.0006, 0.00201, 0.0001), 5)}
+GATE_SYMBOLS = 1_000_000
+CAPTURE_BLOCKS = 2000  # blocks allowed for the first lock from +/-0.1/T
+JITTER_AJ_HZ = {32: 50e6, 96: 75e6}  # largest Aj at which BER 1e-3 is reached (make cpr-jitter)
+JITTER_SNR_DB = {32: 13.33, 96: 12.27}  # SNR at BER 1e-3 there
+JITTER_SETTING = {32: STATED, 96: LARGE}
+TRUE_LOCK = 2e-4  # frequency error of a true lock, cycles per symbol
+
+
+def step_phase(count, p, step, at_block, offset=0.0, phase0=0.3, baud=None, jitter_hz=0.0):
+    """Carrier phase: offset, a frequency step from block at_block on and 1 MHz frequency jitter."""
+    n = np.arange(count)
+    phase = phase0 + 2 * np.pi * (offset * n + step * np.maximum(n - at_block * p, 0))
+    if jitter_hz:
+        rate = JITTER_RATE_HZ / baud
+        phase += jitter_hz / baud / rate * np.sin(2 * np.pi * rate * n)
+    return phase
+
+
+def gate_run(setting, phase, snr_db, mod="qpsk", seed=1, restarts=(), rearms=(), **overrides):
+    """Bit-true DPLL of one polarization, V&V off. After every block: lock, frequency (cycles per symbol)
+    and the slow average of the reopen rule in the unit of its threshold.
+
+    restarts and rearms are the blocks that a restart or a pilot-loss re-arm marks."""
+    p = setting.p
+    rng = np.random.default_rng(seed)
+    sym, _, _ = chain.tx_stream(rng, len(phase), mod=mod)
+    re, im = chain.to_fixed(chain.awgn(sym[0] * np.exp(1j * phase), rng, snr_db))
+    state = cpr.CprPolarization(p)
+    cfg = dict(setting.cfg(), mod=0 if mod == "qpsk" else 1)
+    cfg.update(overrides)
+    assert not cfg["vv_en"]
+    theta = cpr.cordic_angle(re, im)
+    ring = cpr.rings(re, im, cfg["mod"])
+    blocks = len(phase) // p
+    locks = np.zeros(blocks, dtype=bool)
+    freqs = np.zeros(blocks)
+    slow = np.zeros(blocks)
+    scale = 2.0 ** (16 + state.frac)
+    slow_scale = 16.0 / (p * 2 ** cfg["reopen_shift"])
+    for b in range(blocks):
+        if b in restarts:
+            state.clear()
+        if b in rearms:
+            state.pilot_loss(b - cpr.REARM_CYCLES)
+        lanes = slice(b * p, (b + 1) * p)
+        state.dpll_block(theta[lanes], cfg, ring[lanes], cycle=b)
+        locks[b] = state.lock
+        freqs[b] = state.stat_freq / scale
+        slow[b] = abs(state.slow) * slow_scale
+    return locks, freqs, slow
+
+
+def changes_after_lock(locks, start=0, error=None, tolerance=TRUE_LOCK):
+    """First true lock at or after start and the lock changes after it (None, None without one).
+
+    With the frequency error of every block given, a lock counts only once the error is within the
+    tolerance, so a close on a false lock and the reopen that ends it are not counted."""
+    good = locks[start:] if error is None else locks[start:] & (np.abs(error[start:]) <= tolerance)
+    if not good.any():
+        return None, None
+    first = int(np.argmax(good))
+    part = locks[start + first:]
+    return start + first, int(np.count_nonzero(part[1:] != part[:-1]))
+
+
+def pulls_in(setting, step, snr_db, seed):
+    p = setting.p
+    phase = step_phase(REACH_BLOCKS * p, p, step, 64)
+    _, freqs, _ = gate_run(setting, phase, snr_db, seed=seed, aid_en=0)
+    tail = freqs[-REACH_TAIL:].mean()
+    return abs(tail - step) < 0.05 * abs(step), tail
+
+
+def reach_sweep(p):
+    """Largest step that the loop without the aid pulls in, both signs, seeds 1 and 2, no noise and 11.4 dB."""
+    setting = RESET[p]
+    print(f"reach without the aid, {setting.name}, {REACH_BLOCKS} blocks: final frequency (cycles per symbol)")
+    print("step/T    " + "  ".join(f"{s:+d} {'clean' if snr is None else f'{snr:g} dB':>8} seed {seed}"
+                               for s in (1, -1) for snr in (None, BER_SNR_DB['qpsk']) for seed in (1, 2)))
+    reach, broken = None, False
+    for step in REACH_GRID[p]:
+        row, good = [], True
+        for sign in (1, -1):
+            for snr in (None, BER_SNR_DB["qpsk"]):
+                for seed in (1, 2):
+                    ok, tail = pulls_in(setting, sign * step, snr, seed)
+                    good &= ok
+                    row.append(f"{tail:+.5f}{'' if ok else '*'}")
+        print(f"{step:.5f}  " + "  ".join(f"{v:>21}" for v in row), flush=True)
+        if not good:
+            if broken:
+                break
+            broken = True
+        elif not broken:
+            reach = step
+    print(f"reach P = {p}: {reach} cycles per symbol (* not pulled in)")
+    return reach
+
+
+def gate_cases(p):
+    """Gate runs of a build: (label, setting, mod, SNR, phase, offset, tolerance, restarts, rearms, start, counted).
+
+    The jitter runs take the jitter target's own gains and, for QPSK, the SNR at which that loop reaches
+    BER 1e-3 under this jitter. The same jitter at the reset gains is listed but not counted, because
+    that loop does not reach BER 1e-3 under it."""
+    setting = RESET[p]
+    blocks = CAPTURE_BLOCKS + GATE_SYMBOLS // p
+    count = blocks * p
+    count2 = (blocks + CAPTURE_BLOCKS) * p
+    relock = CAPTURE_BLOCKS
+    jitter = JITTER_SETTING[p]
+    swing = JITTER_AJ_HZ[p] / jitter.baud
+    cases = []
+    for mod in ("qpsk", "16qam"):
+        snr = BER_SNR_DB[mod]
+        for offset in (0.1, -0.1):
+            cases.append((f"capture {offset:+.1f}/T", setting, mod, snr, step_phase(count, p, 0.0, 0, offset), offset,
+                          TRUE_LOCK, (), (), 0, True))
+        cases.append(("capture +0.1/T, restart", setting, mod, snr, step_phase(count2, p, 0.0, 0, 0.1), 0.1, TRUE_LOCK,
+                      (relock,), (), relock, True))
+        cases.append(("capture +0.1/T, pilot-loss re-arm", setting, mod, snr, step_phase(count2, p, 0.0, 0, 0.1), 0.1,
+                      TRUE_LOCK, (), (relock,), relock, True))
+        jitter_snr = JITTER_SNR_DB[p] if mod == "qpsk" else snr
+        for gains, counted in ((jitter, True), (setting, False)):
+            phase = step_phase(count, p, 0.0, 0, 0.1, baud=gains.baud, jitter_hz=JITTER_AJ_HZ[p])
+            cases.append((f"+0.1/T, jitter {JITTER_AJ_HZ[p] / 1e6:g} MHz, Kp 2^-{gains.kp_shift} Ki 2^-{gains.ki_shift}",
+                          gains, mod, jitter_snr, phase, 0.1, TRUE_LOCK + swing, (), (), 0, counted))
+    return cases
+
+
+def gate_sweep(p, seeds=(1, 2), **overrides):
+    """Lock changes after the first true lock near the SNR of BER 1e-3 with the reset gate settings."""
+    misses = []
+    print(f"gate near the SNR of BER 1e-3, P = {p}, {GATE_SYMBOLS} symbols after the capture allowance"
+          + (f", {overrides}" if overrides else ""))
+    print("case                                             format  SNR (dB)  seed  first lock  true lock"
+          "  changes after it  peak slow average")
+    for label, setting, mod, snr, phase, offset, tolerance, restarts, rearms, start, counted in gate_cases(p):
+        for seed in seeds:
+            locks, freqs, slow = gate_run(setting, phase, snr, mod, seed, restarts, rearms, **overrides)
+            first, _ = changes_after_lock(locks, start)
+            true, changes = changes_after_lock(locks, start, freqs - offset, tolerance)
+            late = true is None or true - start > CAPTURE_BLOCKS
+            peak = slow[true:].max() if true is not None else 0.0
+            print(f"{label:<48} {mod:>6}  {snr:8.2f}  {seed:>4}  {str(first):>10}  {str(true):>9}  "
+                  f"{str(changes):>16}  {peak:17.0f}{'' if counted else '  (not counted)'}", flush=True)
+            if counted and (late or changes):
+                misses.append(f"P = {p}, {mod}, {label}, seed {seed}: true lock at {true}, changes {changes}")
+    return misses
+
+
+def step_sweep(p, factors=(1.05, 1.25, 2.0), seeds=(1, 2), **overrides):
+    """A step beyond the reach after lock: the loop must end locked on it, with the gate reopened where
+    the loop alone does not pull it in. Blocks of the reopen and the relock count from the step."""
+    setting = RESET[p]
+    cfg = dict(setting.cfg(), **overrides)
+    window = (1 << cfg["reopen_shift"]) * 4 + cfg["reopen_count"]
+    at, after = 500, 4 * window + 2000
+    misses = []
+    print(f"step after lock, {setting.name}, reach {REACH[p]}/T" + (f", {overrides}" if overrides else ""))
+    print("step/T    format  SNR (dB)  seed  reopen after  relock after  final frequency")
+    for factor in factors:
+        for mod, snrs in (("qpsk", (None, BER_SNR_DB["qpsk"])), ("16qam", (BER_SNR_DB["16qam"],))):
+            for snr in snrs:
+                for seed in seeds:
+                    for sign in (1, -1):
+                        step = sign * factor * REACH[p]
+                        phase = step_phase((at + after) * p, p, step, at)
+                        locks, freqs, _ = gate_run(setting, phase, snr, mod, seed, **overrides)
+                        opened = np.flatnonzero(~locks[at:])
+                        reopen = int(opened[0]) if len(opened) else None
+                        relock = None
+                        if reopen is not None:
+                            closed = np.flatnonzero(locks[at + reopen:])
+                            relock = int(closed[0]) + reopen if len(closed) else None
+                        final = freqs[-256:].mean()
+                        ok = bool(locks[at - 1] and locks[-1] and abs(final - step) < 0.05 * abs(step))
+                        print(f"{step:+.5f}  {mod:>6}  {'clean' if snr is None else snr:>8}  {seed:>4}  "
+                              f"{str(reopen):>12}  {str(relock):>12}  {final:+.5f}{'' if ok else '  MISS'}",
+                              flush=True)
+                        if not ok:
+                            misses.append(f"P = {p}: {mod} step {step:+.5f}/T at {snr} dB, seed {seed}")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("sweep", choices=("capture", "jitter", "aid"))
+    parser.add_argument("sweep", choices=("capture", "jitter", "aid", "reach", "gate", "step"))
     parser.add_argument("--setting", choices=sorted(SETTINGS), action="append")
+    parser.add_argument("--p", type=int, choices=(32, 96), action="append")
+    parser.add_argument("--reopen-shift", type=int)
+    parser.add_argument("--reopen-thresh", type=int)
     args = parser.parse_args()
     misses = []
+    overrides = {name: value for name, value in (("reopen_shift", args.reopen_shift),
+                                                 ("reopen_thresh", args.reopen_thresh)) if value is not None}
+    if args.sweep in ("reach", "gate", "step"):
+        for p in args.p or [32, 96]:
+            if args.sweep == "reach":
+                reach_sweep(p)
+            elif args.sweep == "gate":
+                misses += gate_sweep(p, **overrides)
+            else:
+                misses += step_sweep(p, **overrides)
+            print()
+        for line in misses:
+            print("MISS", line)
+        return 1 if misses else 0
     for key in args.setting or ["stated", "half", "large"]:
         setting = SETTINGS[key]
         if args.sweep == "aid":
@@ -234,9 +464,12 @@ def main():
             if missed:
                 misses.append(f"{setting.name}: no capture at {missed}")
         else:
-            missed = jitter_sweep(setting, np.arange(0, 101e6, 25e6))
+            missed, worse = jitter_sweep(setting, np.arange(0, 101e6, 25e6))
             if missed:
                 misses.append(f"{setting.name}: penalty above {PENALTY_LIMIT_DB} dB at Aj {[a / 1e6 for a in missed]} MHz")
+            if worse:
+                misses.append(f"{setting.name}: the aid is worse than the loop without it at Aj "
+                              f"{[a / 1e6 for a in worse]} MHz")
         print()
     for line in misses:
         print("MISS", line)

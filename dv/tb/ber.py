@@ -65,6 +65,7 @@ def unit_fields(s, mod):
     """
     small = s.p == 32
     reset = regs.reset_values(s.p)[0]
+    reopen = reset[regs.CPR_REOPEN][0]
     fields = {
         "fe": dict(dc_en=1, dc_shift=4, agc_en=1, agc_target=32768, agc_shift=4, iq_shift=6, los_low=64,
                    los_high=128, los_hold=16),
@@ -78,8 +79,7 @@ def unit_fields(s, mod):
         "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10, aid_en=1,
                     aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
                     aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT,
-                    reopen_thresh=cpr.REOPEN_THRESH_DEFAULT[s.p], reopen_shift=cpr.REOPEN_SHIFT_DEFAULT,
-                    reopen_count=cpr.REOPEN_COUNT_DEFAULT),
+                    reopen_thresh=reopen & 0xFFFF, reopen_shift=(reopen >> 16) & 0xF, reopen_count=reopen >> 20),
         "pilot": dict(spacing=s.spacing, lock_count=4, err_limit=8),
         "demap": dict(noise_shift=6),
         "mod": mod,

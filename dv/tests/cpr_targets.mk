@@ -7,7 +7,7 @@ cpr_targets96_MODULE := test_cpr_targets96
 cpr_targets96_PARAMS := P=96
 
 # Capture, jitter and aid sweeps of the DPLL on the bit-true model, outside CI
-.PHONY: cpr-capture cpr-jitter cpr-aid
+.PHONY: cpr-capture cpr-jitter cpr-aid cpr-reach cpr-gate cpr-step
 cpr-capture:
 	cd dv && $(PYTHON) -m model.cpr_targets capture
 
@@ -16,3 +16,13 @@ cpr-jitter:
 
 cpr-aid:
 	cd dv && $(PYTHON) -m model.cpr_targets aid
+
+# Reach of the loop without the aid, and the aid gate over 10^6 symbols and after a step, both builds
+cpr-reach:
+	cd dv && $(PYTHON) -m model.cpr_targets reach
+
+cpr-gate:
+	cd dv && $(PYTHON) -m model.cpr_targets gate
+
+cpr-step:
+	cd dv && $(PYTHON) -m model.cpr_targets step
