@@ -93,22 +93,42 @@ module svl_cpr_aid
   assign tag = tag_i[ST_AID];
   assign tag_ahead = tag_i[ST_AID-1];
 
-  // Both limits are formed a cycle ahead from the tag of the same block, so
-  // the gate cycle holds only the averages and their compares.
+  // The limits and the preset flags are taken a cycle ahead from the tag of
+  // the same block, so the gate cycle holds only the averages and their
+  // compares.
   logic signed [AVG_CMP_W-1:0] close_limit_q;
   logic signed [SLOW_CMP_W-1:0] reopen_limit_q;
   logic reopen_on_q;
+  logic [AID_RUN_W-1:0] close_count_q;
+  logic [REOPEN_RUN_W-1:0] reopen_count_q;
+  logic [3:0] reopen_shift_q;
+  logic first_q;
+  logic rearm_q;
 
   always_ff @(posedge clk_i) begin
     close_limit_q <= AVG_CMP_W'(THRESH_W'(tag_ahead.aid_thresh) * THRESH_W'(P));
     reopen_limit_q <= SLOW_CMP_W'(THRESH_W'(tag_ahead.reopen_thresh) * THRESH_W'(P)) <<
         tag_ahead.reopen_shift;
     reopen_on_q <= tag_ahead.reopen_thresh != '0;
+    close_count_q <= (tag_ahead.aid_count == '0) ? AID_RUN_W'(1) : tag_ahead.aid_count;
+    reopen_count_q <= (tag_ahead.reopen_count == '0) ? REOPEN_RUN_W'(1) : tag_ahead.reopen_count;
+    reopen_shift_q <= tag_ahead.reopen_shift;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b0;
+      rearm_q <= 1'b0;
+    end else begin
+      first_q <= tag_ahead.first;
+      rearm_q <= tag_ahead.rearm;
+    end
   end
 
   logic signed [AID_AVG_W-1:0] average_new;
   logic signed [SLOW_W-1:0] slow_new;
   logic gate_on_new;
+  logic slow_keep;  // gate off before and after the block
   logic [AID_RUN_W-1:0] run_new;
   logic [REOPEN_RUN_W-1:0] up_new;
   logic [AID_IDLE_W-1:0] idle_new;
@@ -117,8 +137,6 @@ module svl_cpr_aid
 
   always_comb begin
     logic arm;
-    logic signed [AID_AVG_W-1:0] average;
-    logic signed [SLOW_W-1:0] leak;
     logic signed [AVG_CMP_W-1:0] twice;
     logic signed [SLOW_CMP_W-1:0] scaled;
     logic gate_on;
@@ -134,33 +152,38 @@ module svl_cpr_aid
     logic due;
 
     // Presets of a restart, a DPLL clear or a re-arm
-    arm = tag.first || (tag.rearm && !gate_on_q);
-    average = arm ? '0 : average_q;
-    leak = arm ? '0 : (slow_q >>> tag.reopen_shift);
+    // A preset average takes the block sum alone. Both forms are added
+    // beside each other, so the preset only selects between them.
+    arm = first_q || (rearm_q && !gate_on_q);
     gate_on = arm || gate_on_q;
     run = arm ? '0 : run_q;
     up = arm ? '0 : up_q;
-    idle = tag.first ? '0 : idle_q;
+    idle = first_q ? '0 : idle_q;
 
     // Averages and their sides
-    average_new = average + AID_AVG_W'(sum_q) - (average >>> AID_AVG_SHIFT);
-    slow_new = (arm ? '0 : slow_q) + SLOW_W'(sum_q) - leak;
+    if (arm) begin
+      average_new = AID_AVG_W'(sum_q);
+      slow_new = SLOW_W'(sum_q);
+    end else begin
+      average_new = average_q + AID_AVG_W'(sum_q) - (average_q >>> AID_AVG_SHIFT);
+      slow_new = slow_q + SLOW_W'(sum_q) - (slow_q >>> reopen_shift_q);
+    end
     twice = AVG_CMP_W'(average_new) <<< 1;
     scaled = SLOW_CMP_W'(slow_new) <<< 4;
     low = (twice < close_limit_q) && (twice > -close_limit_q);
     high = reopen_on_q && (scaled >= reopen_limit_q || scaled <= -reopen_limit_q);
 
     // Close and reopen rules
-    close = gate_on && low && (32'(run) + 1 >= ((tag.aid_count == 0) ? 32'd1 : 32'(tag.aid_count)));
-    reopen = !gate_on && high &&
-        (32'(up) + 1 >= ((tag.reopen_count == 0) ? 32'd1 : 32'(tag.reopen_count)));
+    close = gate_on && low && (32'(run) + 1 >= 32'(close_count_q));
+    reopen = !gate_on && high && (32'(up) + 1 >= 32'(reopen_count_q));
     gate_on_new = gate_on ? !close : reopen;
+    slow_keep = !gate_on && !reopen;
     run_new = (gate_on && low && !close) ? run + 1'b1 : '0;
     up_new = (!gate_on && high && !reopen) ? up + 1'b1 : '0;
 
     // No-lock count
     idle_next = (idle == '1) ? idle : idle + 1'b1;
-    held = hold_q && !tag.first;
+    held = hold_q && !first_q;
     due = !held && tag.nolock_blocks != 0 && idle_next == tag.nolock_blocks;
     idle_new = (held || !gate_on_new) ? '0 : idle_next;
     fire = due && gate_on_new;
@@ -188,12 +211,12 @@ module svl_cpr_aid
       nolock_o <= 1'b0;
       if (tag.side.valid) begin
         average_q <= average_new;
-        slow_q <= gate_on_new ? '0 : slow_new;
+        slow_q <= slow_keep ? slow_new : '0;
         gate_on_q <= gate_on_new;
         run_q <= run_new;
         up_q <= up_new;
         idle_q <= idle_new;
-        hold_q <= fire || (hold_q && !tag.first);
+        hold_q <= fire || (hold_q && !first_q);
         hist_q <= {hist_q[HIST-2:0], increment};
         lock_o <= !gate_on_new;
         nolock_o <= fire;
@@ -223,6 +246,9 @@ module svl_cpr_aid
       SLOW_W >= SUM_W + REOPEN_SHIFT_MAX + 1 && THRESH_W + REOPEN_SHIFT_MAX < SLOW_CMP_W)
   `SVL_ASSERT(a_clear_waits, nolock_o |-> hold_q, clk_i, rst_ni)
   `SVL_ASSERT(a_lock_is_gate, lock_o == !gate_on_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_taken_ahead,
+              first_q == tag.first && rearm_q == tag.rearm && reopen_shift_q == tag.reopen_shift,
+              clk_i, rst_ni)
   `SVL_ASSERT(a_reopen_state_closed, gate_on_q |-> slow_q == '0 && up_q == '0, clk_i, rst_ni)
   `SVL_ASSERT(a_close_run_open, !gate_on_q |-> run_q == '0 && idle_q == '0, clk_i, rst_ni)
 
