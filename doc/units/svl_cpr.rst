@@ -575,6 +575,40 @@ are what count the quarter turns of a residual ramp and make the sum a
 frequency measure. After lock the sum reads about zero, and the averages keep
 single-block wraps from reaching the gate.
 
+Reset values of the gate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The close rule keeps ``aid_thresh`` 1049 (about 0.001 cycles per symbol) and
+``aid_count`` 16. The reopen threshold must lie below the reach of the loop
+without the aid, so that a step the loop cannot pull in by itself reopens the
+gate, and the slow average must stay below it on noise at the SNR of
+BER 1e-3. Both were measured on the bit-true model. ``make cpr-reach`` locks
+the loop, switches the aid off and applies frequency steps of both signs
+(QPSK, 8192 blocks, seeds 1 and 2, no noise and 11.4 dB). The largest step
+that every run pulled in is the reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - reach
+     - first step lost
+     - ``reopen_thresh``
+   * - P = 32, Kp = 2^-5, Ki = 2^-10
+     - 0.00275/T
+     - 0.00300/T
+     - 2048 (0.00195/T)
+   * - P = 96, Kp = 2^-6, Ki = 2^-10
+     - 0.0008/T
+     - 0.0009/T
+     - 640 (0.00061/T)
+
+Each threshold is about three quarters of its reach. ``reopen_shift`` 8 and
+``reopen_count`` 64 are the same in both builds. ``make cpr-gate`` captures
+from +/-0.1/T at the SNR of BER 1e-3 and then runs 10^6 symbols. At P = 96
+with QPSK at 11.4 dB the gate did not reopen and the slow average peaked at
+0.27 of the reopen threshold.
+
 Integral path by cycle
 ----------------------
 
@@ -953,6 +987,11 @@ Known limits
 - A reopen threshold above the residual that the loop can hold leaves a
   loop that slips on a smaller step with the gate off until pilot lock is
   lost. The reset reopen thresholds lie below the measured reach.
+- At P = 96 the 16QAM detector reads a residual of about a quarter turn per
+  block (-0.0017/T to -0.0027/T) at about a fifth of its size, so the gate
+  can close on it during a pull-in at 19.4 dB (``make cpr-gate``). The reopen
+  rule opens it again after about 570 blocks at the reset settings, and the
+  loop then locks on the offset.
 - The input must not resume after two idle cycles in a row (valid, idle, idle,
   valid), because the lookahead of the first block would then miss the next
   one. An assertion checks it. A stream that stops is allowed.
