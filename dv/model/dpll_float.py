@@ -256,9 +256,9 @@ def acquisition(p, kp, ki, aid, offset, snr_db, blocks, seed, source=qpsk):
 
 
 RESET_AID = {
-    32: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=2048 / 2**20, reopen_shift=8,
+    32: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=2048 / 2**20, reopen_shift=9,
             reopen_count=64),
-    96: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=1536 / 2**20, reopen_shift=8,
+    96: Aid(shift=3, thresh=1049 / 2**20, count=16, lag=5, reopen_thresh=640 / 2**20, reopen_shift=9,
             reopen_count=64),
 }
 SETTINGS = [
