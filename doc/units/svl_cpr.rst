@@ -483,17 +483,18 @@ DPLL clear. The aid state of block -1 is ``eps_(P-1) = 0``, ``G = 0``,
    ``G / 8`` follows the block sum with a time constant of eight blocks.
 5. Close rule. With the gate on before block b, the block is low when
    ``2 * |G(b)| < P * aid_thresh``. ``run`` (8 bits) counts the low blocks in
-   a row, and a block that is not low sets it to 0. When ``run`` reaches
-   ``max(aid_count, 1)`` the gate closes and ``run`` is set to 0. An epoch
-   that lowers ``aid_count`` below the current ``run`` therefore closes the
-   gate at the next low block.
+   a row, and a block that is not low sets it to 0. When ``run`` after the
+   block is at least ``max(aid_count, 1)`` the gate closes and ``run`` is set
+   to 0. An epoch that lowers ``aid_count`` below the current ``run``
+   therefore closes the gate at the next low block.
 6. Reopen rule. With the gate off before block b,
    ``H(b) = H(b-1) + A(b) - (H(b-1) >> k)`` with ``k = reopen_shift``, and
    the block is high when ``reopen_thresh`` is not zero and
    ``16 * |H(b)| >= P * reopen_thresh * 2^k``. ``up`` (12 bits) counts the
    high blocks in a row, and a block that is not high sets it to 0. When
-   ``up`` reaches ``max(reopen_count, 1)`` the gate opens and ``H`` and ``up``
-   are set to 0. With the gate on before block b, ``H`` and ``up`` stay 0.
+   ``up`` after the block is at least ``max(reopen_count, 1)`` the gate opens
+   and ``H`` and ``up`` are set to 0. With the gate on before block b, ``H``
+   and ``up`` stay 0.
 7. Lock. ``stat_o.lock[p]`` is high while the gate of polarization p is off.
    It takes the gate state after the latest valid block that passed steps 5
    and 6, and it is low after reset. The first block after a restart or a
