@@ -371,8 +371,8 @@ def gate_cases(p):
         jitter_snr = JITTER_SNR_DB[p] if mod == "qpsk" else snr
         for gains, counted in ((jitter, True), (setting, False)):
             phase = step_phase(count, p, 0.0, 0, 0.1, baud=gains.baud, jitter_hz=JITTER_AJ_HZ[p])
-            cases.append((f"+0.1/T, jitter {JITTER_AJ_HZ[p] / 1e6:g} MHz, Kp 2^-{gains.kp_shift} Ki 2^-{gains.ki_shift}",
-                          gains, mod, jitter_snr, phase, 0.1, TRUE_LOCK + swing, (), (), 0, counted))
+            label = f"+0.1/T, jitter {JITTER_AJ_HZ[p] / 1e6:g} MHz, Kp 2^-{gains.kp_shift} Ki 2^-{gains.ki_shift}"
+            cases.append((label, gains, mod, jitter_snr, phase, 0.1, TRUE_LOCK + swing, (), (), 0, counted))
     return cases
 
 

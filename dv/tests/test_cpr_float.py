@@ -41,7 +41,7 @@ async def run_unit(dut, p, pols, cfg):
     blocks = len(pols[0][0]) // p
     side = STRUCTS["sym_side_t"]
     cfg_word = pack_struct(STRUCTS["cfg_cpr_t"], **cfg)
-    idle = {"side_i": pack_struct(side, valid=0), "cfg_i": cfg_word, "mod_i": 0, "restart_i": 0,
+    idle = {"side_i": pack_struct(side, valid=0), "cfg_i": cfg_word, "mod_i": 0, "restart_i": 0, "pilot_lock_i": 0,
             "foe_ph0_i": 0, "foe_dw_i": 0, "x_i": 0, "y_i": 0}
     for name, value in idle.items():
         getattr(dut, name).value = value

@@ -70,6 +70,7 @@ async def run_qam(dut, blocks, vv_en, seed):
             "side_i": pack_struct(STRUCTS["sym_side_t"], valid=int(valid[c]) if t < cycles else 0, epoch=0,
                                   mode=int(mode[c]), usable=1),
             "cfg_i": cfg, "mod_i": MOD_16QAM, "foe_ph0_i": int(ph0[c]), "foe_dw_i": int(dw[c]), "restart_i": 0,
+            "pilot_lock_i": 0,
         })
     for name, value in ports[0].items():
         getattr(dut, name).value = value
