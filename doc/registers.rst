@@ -536,7 +536,7 @@ estimator on, V&V off and the DPLL on.
    * - CPR_NOLOCK
      - 1536
    * - CPR_REOPEN
-     - REOPEN_THRESH 2048 (small) or 640 (large), REOPEN_SHIFT 8, REOPEN_COUNT 64
+     - REOPEN_THRESH 2048 (small) or 640 (large), REOPEN_SHIFT 9, REOPEN_COUNT 64
    * - TL_ACQ
      - TIMEOUT 1024 (small) or 384 (large)
 

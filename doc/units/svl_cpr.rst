@@ -582,11 +582,14 @@ Reset values of the gate
 The close rule keeps ``aid_thresh`` 1049 (about 0.001 cycles per symbol) and
 ``aid_count`` 16. The reopen threshold must lie below the reach of the loop
 without the aid, so that a step the loop cannot pull in by itself reopens the
-gate, and the slow average must stay below it on noise at the SNR of
-BER 1e-3. Both were measured on the bit-true model. ``make cpr-reach`` locks
-the loop, switches the aid off and applies frequency steps of both signs
-(QPSK, 8192 blocks, seeds 1 and 2, no noise and 11.4 dB). The largest step
-that every run pulled in is the reach.
+gate, and the slow average must stay below it on noise and jitter at the SNR
+of BER 1e-3. Every figure below comes from the bit-true model at the reset
+gains, two seeds per case.
+
+``make cpr-reach`` locks the loop, switches the aid off and applies frequency
+steps of both signs (QPSK, 8192 blocks, no noise and 11.4 dB). The reach is
+the largest step that every run pulled in, and the reopen threshold is set
+to about three quarters of it.
 
 .. list-table::
    :header-rows: 1
@@ -604,11 +607,37 @@ that every run pulled in is the reach.
      - 0.0009/T
      - 640 (0.00061/T)
 
-Each threshold is about three quarters of its reach. ``reopen_shift`` 8 and
-``reopen_count`` 64 are the same in both builds. ``make cpr-gate`` captures
-from +/-0.1/T at the SNR of BER 1e-3 and then runs 10^6 symbols. At P = 96
-with QPSK at 11.4 dB the gate did not reopen and the slow average peaked at
-0.27 of the reopen threshold.
+``make cpr-gate`` captures from +/-0.1/T and then runs 10^6 symbols, also
+after a restart and after a pilot-loss re-arm. With ``reopen_shift`` 8 or 9
+the gate never reopened after a true lock (frequency within 0.0002/T), for
+QPSK at 11.4 dB and 16QAM at 19.4 dB in both builds. The peak of
+``16 * |H| / (P * 2^k)`` after lock at k = 9 is given below, in the units of
+``reopen_thresh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - QPSK, 11.4 dB
+     - 16QAM, 19.4 dB
+   * - P = 32
+     - 280 to 351
+     - 81 to 96
+   * - P = 96
+     - 132 to 197
+     - 35 to 89
+
+``make cpr-jitter`` adds the frequency jitter of the jitter target at the
+SNR where that loop reaches BER 1e-3. At P = 96 (Kp = 2^-6, Ki = 2^-8,
+75 MHz, 12.27 dB) the gate reopened 10 times per seed at k = 8 and never at
+k = 9 (peak 502 to 676, never for 64 blocks in a row), which sets
+``reopen_shift`` to 9 in both builds.
+
+``make cpr-step`` applies steps of 1.05, 1.25 and 2 times the reach after
+lock (QPSK, no noise and 11.4 dB, both signs). Every run ended locked on the
+step in both builds. Where the loop alone could not pull the step in, the
+gate reopened 270 to 800 blocks after the step at k = 9, most of that time
+being the rise of the slow average.
 
 Integral path by cycle
 ----------------------
@@ -991,8 +1020,18 @@ Known limits
 - At P = 96 the 16QAM detector reads a residual of about a quarter turn per
   block (-0.0017/T to -0.0027/T) at about a fifth of its size, so the gate
   can close on it during a pull-in at 19.4 dB (``make cpr-gate``). The reopen
-  rule opens it again after about 570 blocks at the reset settings, and the
-  loop then locks on the offset.
+  rule opens it again after about 570 blocks at k = 8, and the loop then
+  locks on the offset.
+- For the same reason a 16QAM step beyond the reach (19.4 dB,
+  ``make cpr-step``) ended off the step in 4 or 5 of 12 runs per build at any
+  k. Either the gate stayed closed on a slipping loop or the aid locked on a
+  quarter turn per block. Only the pilot-loss re-arm can catch these, and the
+  unit runs have no pilots, so it was not measured there.
+- At P = 32 and the stated gains (Kp = 2^-4, Ki = 2^-7) with the jitter of
+  the jitter target at 13.33 dB (``make cpr-jitter``) the gate reopened 2 to
+  34 times per run at k = 8, 9 and 10, because that loop slips under the
+  jitter. That loop reaches BER 1e-3 at the same SNR with and without the
+  aid (13.33 and 13.34 dB).
 - The input must not resume after two idle cycles in a row (valid, idle, idle,
   valid), because the lookahead of the first block would then miss the next
   one. An assertion checks it. A stream that stops is allowed.

@@ -59,7 +59,7 @@ module svl_regs
   localparam logic [15:0] AID_THRESH_RESET = 16'd1049;
   localparam logic [15:0] NOLOCK_RESET = 16'd1536;
   localparam logic [15:0] REOPEN_THRESH_RESET = (P == 32) ? 16'd2048 : 16'd640;
-  localparam logic [3:0] REOPEN_SHIFT_RESET = 4'd8;
+  localparam logic [3:0] REOPEN_SHIFT_RESET = 4'd9;
   localparam logic [11:0] REOPEN_COUNT_RESET = 12'd64;
   localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = (P == 32) ? 16'd1024 : 16'd384;
 
