@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second pass over the plan added the cases from R13
-on, and a review of the CPR's frequency-aided pull-in added R19 to R21. Each
+on, a review of the CPR's frequency-aided pull-in added R19 to R21, and a
+review of its integral path and aid gate added R22 to R25. Each
 row gives the failing case, its severity, the fix and the test or run that
 covers it. A case marked open has no passing test today and is listed in the
 known issues.
@@ -249,3 +250,65 @@ known issues.
        (noise alone, then the far end at +0.1/T with the estimator off) is
        ``make sim-top_noise_start``, a known failure with one wrong symbol
        after lock, and its noise lasts 1,500 clocks rather than 1 ms.
+   * - R22
+     - If the lane terms that form the integral sum carry the fraction bits of
+       the newest integral step, the sum's LSB moves down by the Ki shift
+       every block and no register width keeps the alignment exact.
+       Truncating the two halves of a carry-save pair separately then differs
+       from truncating their sum by one LSB in about half the blocks, so the
+       model cannot be bit-true. A mean over 96 lanes is no shift at all.
+     - high
+     - The integral sum is formed from the compare-and-count lane terms at the
+       lane-phase LSB, before the newest step reaches the lane phases, so the
+       pair always has 16 fraction bits. The frequency carries those bits plus
+       the largest Ki shift and M, so each half is shifted without loss. The
+       block sum is scaled by 2^-M in both builds.
+     - ``test_random_errors_shift_limits`` in ``make sim-cpr_gate`` and
+       ``make sim-cpr_gate96`` (uniform random lane errors, ``ki_shift`` 0 and
+       31, ``aid_shift`` 0 and 15, l = 1 and 2 on both builds, bit for bit
+       with the model); ``test_bit_true_l1`` and ``test_bit_true_l2`` in
+       ``make sim-cpr`` and ``make sim-cpr96``
+   * - R23
+     - A frequency step after lock beyond the plain loop's reach but below the
+       reopen threshold (large build, 150 MHz, 0.0049/T against a 0.005/T
+       threshold) makes the loop slip without end while CPR lock stays set,
+       so the no-lock clear never starts and the output stays wrong until
+       software relocks.
+     - high
+     - The reopen threshold is set below the plain loop's measured pull-in
+       reach in each build, and a loss of pilot lock also re-arms the aid.
+     - ``make cpr-reach`` (reach per build) and ``make cpr-step`` (steps of
+       1.05, 1.25 and 2 times the reach after lock reopen the gate and the
+       loop relocks, bit-true model); ``test_step_beyond_reach_reopens`` and
+       ``test_pilot_loss_rearm`` in ``make sim-cpr_gate`` and
+       ``make sim-cpr_gate96``. A top-level run of the same step with the
+       pilot-loss re-arm has not been written.
+   * - R24
+     - The lane ramp of block b+2 is formed a stage later from the registered
+       frequency, so it turns with F(b) while its start phase already holds
+       P*Ki*E(b), and the phase jumps at every block end.
+     - medium
+     - The integral pair has four consumers in the cycle after the loop
+       cycle, all with the same frequency: the next block's lane sums, the
+       start-phase sum, the frequency update and the lane ramp stage.
+     - ``test_impulse_start_and_ramp`` in ``make sim-cpr_gate`` and
+       ``make sim-cpr_gate96`` (an integral impulse in block b turns every
+       lane m of block b+1 by m*du and moves the start phase of block b+2 by
+       exactly P*du, at l = 1 and l = 2; the unit's output phases follow the
+       floating-point loop within 0.02 rad)
+   * - R25
+     - The slow average of the reopen rule keeps the pull-in's residual when
+       the gate closes (about 0.0087/T after a pull-in from 0.1/T with 2^8
+       blocks), so it stays above a 0.004/T reopen threshold for about 200
+       blocks and reopens the gate at zero residual. A relock or restart does
+       the same.
+     - medium
+     - The slow average runs only while the gate is closed, and it and the
+       reopen count are preset to zero whenever the gate closes or the aid is
+       re-armed.
+     - ``test_capture_relock_no_reopen`` in ``make sim-cpr_gate`` and
+       ``make sim-cpr_gate96`` (capture from +/-0.1/T at 11.4 dB, a restart
+       and a second capture, no reopen, bit for bit with the model);
+       ``make cpr-gate`` (10^6 symbols after the capture with no reopen,
+       QPSK and 16QAM, both builds, also after a restart, a pilot-loss re-arm
+       and under frequency jitter)

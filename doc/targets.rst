@@ -25,12 +25,16 @@ The stimulus is QPSK of unit power with complex Gaussian noise at
 SNR = 2/sigma^2 for symbols of energy 2 (Es/N0), quantized to the unit's
 12-bit input at +/-512 per component. V&V and the frequency estimator are off
 and l = 1. The frequency aid runs at its reset settings (``aid_shift`` 3,
-``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 1536). A point runs
-120,000 symbols, and bit errors are counted over the last 100,000 after a
-20,000-symbol acquisition, with the one quadrant that fits the whole window
-best. A cycle slip therefore counts as errors. The SNR at BER 1e-3 is found by
-stepping the SNR from 9 dB in steps of 0.5 dB (2 dB while the BER is above
-2e-2) and interpolating log BER between the two points around 1e-3. Offsets
+``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 1536,
+``reopen_thresh`` 2048 at P = 32 and 640 at P = 96, ``reopen_shift`` 9,
+``reopen_count`` 64). A point runs 120,000 symbols, and bit errors are
+counted over the last 100,000 after a 20,000-symbol acquisition, with the one
+quadrant that fits the whole window best. A cycle slip therefore counts as
+errors. The SNR at BER 1e-3 is found by stepping the SNR from 9 dB in steps
+of 0.5 dB and interpolating log BER between the two points around 1e-3.
+While the BER is above 2e-2 the search steps by 2 dB, and once such a step
+crosses 1e-3 it walks that interval again in 0.5 dB steps, so that a slip at
+the low end does not bend the interpolation over 2 dB. Offsets
 run from -0.125/T to +0.125/T in steps of 0.025/T, and the frequency jitter is
 a sinusoid at fj = 1 MHz with peak Aj from 0 to 100 MHz in steps of 25 MHz.
 An offset counts as captured when BER 1e-3 is reached at 16 dB or below.
@@ -76,58 +80,58 @@ loop's responses. No make target reports the large build's response.
      - large, Kp 2^-6, Ki 2^-8
      - serial loop
    * - -0.125
-     - 10.90
-     - 10.60
+     - 10.54
+     - 10.40
      - not reached
      - not reached
    * - -0.100
-     - 10.92
-     - 10.62
-     - 10.54
+     - 10.72
+     - 9.98
+     - 9.98
      - not reached
    * - -0.075
-     - 10.86
-     - 10.59
-     - 10.73
+     - 10.51
+     - 9.92
+     - 9.98
      - 10.00
    * - -0.050
-     - 10.86
-     - 10.56
-     - 10.50
+     - 10.53
+     - 9.97
+     - 9.78
      - 10.00
    * - -0.025
-     - 10.90
-     - 10.56
-     - 10.62
+     - 10.59
+     - 9.99
+     - 9.99
      - 10.04
    * - 0.000
-     - 10.85
-     - 10.56
-     - 10.95
+     - 10.53
+     - 9.89
+     - 9.98
      - 10.00
    * - +0.025
-     - 11.34
-     - 10.60
+     - 10.51
+     - 9.84
      - 9.86
      - 9.92
    * - +0.050
-     - 10.88
-     - 10.65
-     - 10.61
+     - 10.56
+     - 9.98
+     - 9.84
      - 10.02
    * - +0.075
-     - 10.90
-     - 10.56
-     - 10.43
+     - 10.61
+     - 9.91
+     - 9.88
      - 10.02
    * - +0.100
-     - 10.88
-     - 10.95
-     - 10.52
+     - 10.55
+     - 9.88
+     - 9.91
      - not reached
    * - +0.125
      - not reached
-     - 15.51
+     - 15.75
      - not reached
      - not reached
 
@@ -136,107 +140,124 @@ loop's responses. No make target reports the large build's response.
 
    * - Aj (MHz)
      - small, Kp 2^-4, Ki 2^-7
+     - same, aid off
      - small, Kp 2^-5, Ki 2^-7
+     - same, aid off
      - large, Kp 2^-6, Ki 2^-8
+     - same, aid off
    * - 0
-     - 10.85 (0.86)
-     - 10.56 (0.57)
-     - 10.95 (0.95)
+     - 10.53 (0.54)
+     - 10.51 (0.51)
+     - 9.89 (-0.11)
+     - 9.89 (-0.11)
+     - 9.98 (-0.02)
+     - 9.84 (-0.15)
    * - 25
-     - 10.87 (0.83)
-     - 10.58 (0.54)
+     - 10.51 (0.48)
+     - 10.57 (0.54)
+     - 9.99 (-0.04)
+     - 9.92 (-0.11)
+     - 9.87 (-0.06)
      - 9.87 (-0.06)
    * - 50
-     - 13.95 (3.86)
-     - 10.70 (0.61)
-     - 10.57 (0.62)
+     - 13.34 (3.25)
+     - 13.34 (3.24)
+     - 10.21 (0.11)
+     - 10.21 (0.11)
+     - 10.13 (0.18)
+     - 10.13 (0.18)
    * - 75
      - not reached
-     - 10.76 (0.76)
-     - 12.18 (2.26)
+     - not reached
+     - 10.41 (0.41)
+     - 10.41 (0.41)
+     - 12.27 (2.36)
+     - 12.29 (2.37)
    * - 100
      - not reached
-     - 12.33 (2.39)
+     - not reached
+     - 12.35 (2.41)
+     - 12.35 (2.41)
+     - not reached
      - not reached
 
 In the jitter table each entry is the SNR at BER 1e-3 of the parallel loop
 and, in brackets, its penalty against the serial loop on the same stimulus.
-"Not reached" means that the BER stayed above 1e-3 up to 16 dB.
+The serial loop needs 9.92 to 10.09 dB. "Not reached" means that the BER
+stayed above 1e-3 up to 16 dB. "Aid off" runs the same loop and gate with
+``aid_en`` 0.
 
 Results against the targets:
 
 - Capture up to 0.1/T at the stated settings is reached. The small build at
-  Kp = 2^-4 reaches BER 1e-3 at 10.85 to 10.92 dB for every offset from
-  -0.125/T to +0.1/T, except +0.025/T at 11.34 dB, where the run holds a slip.
-  +0.125/T is not reached and -0.125/T is, since exactly 1/(8T) is ambiguous
-  for QPSK. At Kp = 2^-5 every offset is captured, at 10.56 to 10.95 dB up to
-  +/-0.1/T. The large build captures +/-0.1/T at 9.86 to 10.95 dB and misses
-  +/-0.125/T. The serial loop reaches BER 1e-3 at about 10.0 dB up to
-  +/-0.075/T, and at +/-0.1/T it pulls in more slowly than the
-  20,000-symbol acquisition allows.
-- The aid costs sensitivity at lock. Without an offset or jitter the small
-  build needs 10.85 dB at Kp = 2^-4 and 10.56 dB at Kp = 2^-5, against
-  10.58 dB and 9.89 dB in the previous sweep, which ran without the aid, and
-  the large build needs 10.95 dB against 9.84 dB. The table below compares
-  the reset settings with the aid disabled. In the small build the gate
-  switches on again after lock near 10 dB, and the aid then slips the loop.
-  In the large build the gate changed only once at 10 dB, and the cost was
-  not traced further. With ``aid_thresh`` doubled to 2098 every setting
-  needs the SNR of the loop without the aid, within 0.02 dB.
-- The jitter penalty at the stated settings is 0.86 dB at Aj = 0 and
-  3.86 dB at 50 MHz, and BER 1e-3 is not reached from 75 MHz on, so the
-  0.3 dB limit is missed at every point. At 50 MHz this is worse than the
-  1.13 dB of the previous sweep, and the aid is not the cause, because the
-  loop needs as much with the aid disabled. The quarter-turn count, which
-  the unit no longer has, is the other change to the loop since that sweep.
-  At Kp = 2^-5 the penalty is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at
-  100 MHz.
-- The large build, at the small build's bandwidth, has a penalty of -0.06 dB
-  at 25 MHz, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, and it does not reach
+  Kp = 2^-4 reaches BER 1e-3 at 10.51 to 10.72 dB for every offset from
+  -0.125/T to +0.1/T. +0.125/T is not reached and -0.125/T is, since exactly
+  1/(8T) is ambiguous for QPSK. At Kp = 2^-5 every offset is captured, at
+  9.84 to 10.40 dB up to +/-0.125/T except +0.125/T at 15.75 dB. The large
+  build captures +/-0.1/T at 9.78 to 9.99 dB and misses +/-0.125/T. The
+  serial loop reaches BER 1e-3 at about 10.0 dB up to +/-0.075/T, and at
+  +/-0.1/T it pulls in more slowly than the 20,000-symbol acquisition allows.
+- The jitter penalty at the stated settings is 0.54 dB at Aj = 0, 0.48 dB at
+  25 MHz and 3.25 dB at 50 MHz, and BER 1e-3 is not reached from 75 MHz on,
+  so the 0.3 dB limit is missed at every point. The aid is not the cause,
+  because the loop with the aid off needs the same within 0.06 dB. The block
+  recursion pole at -1 is.
+- At Kp = 2^-5 the penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at
+  100 MHz. The large build, at the small build's bandwidth, has a penalty of
+  -0.06 to 0.18 dB up to 50 MHz and 2.36 dB at 75 MHz, and it does not reach
   BER 1e-3 at 100 MHz.
+- With the aid the penalty must be no worse than without it at Kp = 2^-5 and
+  in the large build. It is equal at every Aj but two. At Kp = 2^-5 and
+  25 MHz the aid costs 0.07 dB, because at 9.5 dB the gate closes only after
+  1,772 blocks, inside the measured window. With ``aid_thresh`` 2098 this
+  point needs 9.92 dB, the SNR without the aid. In the large build at Aj = 0
+  it costs 0.14 dB, because at 9.5 dB the acquisition leaves a quadrant slip
+  inside the measured window. The same run with reopening disabled is worse,
+  and ``aid_thresh`` 640 gives the same 9.98 dB. Both points lie below the
+  SNR of BER 1e-3, where the interpolation reads them.
 
-.. list-table:: Aid settings, SNR (dB) at BER 1e-3 at Aj = 0 and 50 MHz, and gate changes in 3,750 blocks (1,250 at P = 96) at 10 dB, ``make cpr-aid``
+.. list-table:: Aid settings, SNR (dB) at BER 1e-3 at Aj = 0 and 50 MHz, and lock changes in 3,750 blocks (1,250 at P = 96) at 10 dB, ``make cpr-aid``
    :header-rows: 1
 
    * - setting
      - aid
      - Aj = 0
      - Aj = 50 MHz
-     - gate changes
+     - lock changes
    * - small, Kp 2^-4, Ki 2^-7
      - reset
-     - 10.85
-     - 13.95
-     - 3
+     - 10.53
+     - 13.34
+     - 1
    * - small, Kp 2^-4, Ki 2^-7
      - disabled
      - 10.51
-     - 14.10
-     - 3
+     - 13.34
+     - 1
    * - small, Kp 2^-4, Ki 2^-7
-     - ``aid_thresh`` 2098
+     - reopening disabled
      - 10.53
-     - 14.10
+     - 13.34
      - 1
    * - small, Kp 2^-5, Ki 2^-7
      - reset
-     - 10.56
-     - 10.70
-     - 3
+     - 9.89
+     - 10.21
+     - 1
    * - small, Kp 2^-5, Ki 2^-7
      - disabled
      - 9.89
-     - 10.68
-     - 3
+     - 10.21
+     - 1
    * - small, Kp 2^-5, Ki 2^-7
-     - ``aid_thresh`` 2098
+     - reopening disabled
      - 9.89
      - 10.21
      - 1
    * - large, Kp 2^-6, Ki 2^-8
      - reset
-     - 10.95
-     - 10.57
+     - 9.98
+     - 10.13
      - 1
    * - large, Kp 2^-6, Ki 2^-8
      - disabled
@@ -244,16 +265,15 @@ Results against the targets:
      - 10.13
      - 1
    * - large, Kp 2^-6, Ki 2^-8
-     - ``aid_thresh`` 2098
-     - 9.84
+     - reopening disabled
+     - 9.98
      - 10.13
      - 1
 
 The gate runs with the aid disabled as well, so its changes are counted in
-every row, and the no-lock clear still acts on it. At Kp = 2^-5 and 50 MHz
-with the aid disabled the gate stays on long enough for the 1536-block
-clear to restart the loop (10.21 dB with the earlier count of 4096).
-The runs use the capture sweep's seed and length.
+every row, and the no-lock clear still acts on it. One change is the close
+after the first lock, so no run reopened at 10 dB. The runs use the capture
+sweep's seed and length.
 
 The aid must switch off once after lock and stay off. ``test_aid_transitions``
 (``make sim-cpr_aid`` and ``make sim-cpr_aid96``) runs QPSK at 0.05/T and
@@ -280,11 +300,149 @@ bit with the model and then on 120,000 symbols of the model alone.
      - 160
      - 0 and 0
      - 1,250
-     - block 72
+     - block 66
      - 0
 
 The unit figures are for the X and Y polarizations, and every unit block
 equals the model's.
+
+Pull-in reach and the aid gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate closes when the fast average of the aid's detector stays below
+``aid_thresh`` for ``aid_count`` blocks, and it reopens only when a slow
+average over 2^``reopen_shift`` blocks stays above ``reopen_thresh`` for
+``reopen_count`` blocks. We chose the reset values of the reopen rule from
+three runs on the bit-true model at the reset gains of each build (V&V and
+the estimator off, one polarization, blocks back to back).
+
+``make cpr-reach`` measures the reach of the loop without the aid. The loop
+starts locked at zero offset with ``aid_en`` 0, a frequency step of either
+sign follows at block 64, and the run lasts 8,192 blocks. A step counts as
+pulled in when the mean frequency of the last 1,024 blocks is within 5 % of
+it. Each step runs QPSK without noise and at 11.4 dB, seeds 1 and 2, so eight
+runs a step. The reach is the largest step below which every run pulled in.
+
+.. list-table:: Reach of the loop without the aid, ``make cpr-reach``
+   :header-rows: 1
+
+   * - build
+     - reach
+     - next step
+     - where the lost runs end
+   * - P = 32, Kp 2^-5, Ki 2^-10
+     - 0.00275/T
+     - 0.00300/T, lost in 8 of 8 runs
+     - -0.0030/T to +0.00001/T
+   * - P = 96, Kp 2^-6, Ki 2^-10
+     - 0.0008/T
+     - 0.0009/T, lost in 3 of 8 runs
+     - -0.00148/T to +0.00161/T
+
+Without noise the large build still pulls in 0.0010/T, so its reach is set
+by the noisy runs. A lost run ends with the loop slipping or locked a quarter
+turn per block away from the step, and the detector still reads most of the
+residual there.
+
+``make cpr-gate`` captures from +0.1/T and -0.1/T at the SNR of BER 1e-3
+(QPSK 11.4 dB, 16QAM 19.4 dB) and then runs 10^6 symbols, with seeds 1 and
+2. Two more runs capture from +0.1/T, after which a restart or a pilot-loss
+re-arm at block 2,000 starts a second capture. The runs under frequency
+jitter take the jitter target's gains and the largest Aj at which that loop
+reaches BER 1e-3 in ``make cpr-jitter`` (50 MHz at P = 32, 75 MHz at
+P = 96), at the SNR of BER 1e-3 found there for QPSK (13.33 dB and 12.27 dB)
+and at 19.4 dB for 16QAM. A lock counts once the frequency is within
+0.0002/T of the offset (plus the jitter's peak deviation), so a close on a
+false lock and the reopen that ends it are not counted. A run misses when
+that lock comes later than 2,000 blocks after the start or the lock bit
+changes after it.
+
+.. list-table:: Lock changes after the first true lock in 10^6 symbols, seeds 1 and 2, ``make cpr-gate``
+   :header-rows: 1
+
+   * - case
+     - P = 32, QPSK
+     - P = 32, 16QAM
+     - P = 96, QPSK
+     - P = 96, 16QAM
+   * - capture from +0.1/T
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - capture from -0.1/T
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - after a restart
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0 (seed 1 locks 2,042 blocks after the restart)
+   * - after a pilot-loss re-arm
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0 (seed 1 locks 9,743 blocks after the re-arm)
+   * - jitter, jitter target's gains
+     - 2, 10
+     - 14, 12
+     - 0, 0
+     - 2, 0 (seed 2 locks at block 2,620)
+   * - peak slow average after lock, without jitter
+     - 351
+     - 96
+     - 197
+     - 89
+
+The peak slow average is in the units of ``reopen_thresh``. ``make cpr-gate``
+also lists the same jitter at the reset gains, which the jitter target does
+not specify, and does not count it. There the gate reopened 56 and 62 times
+at P = 32 with QPSK, none with 16QAM, and 0 to 10 times at P = 96.
+
+``make cpr-step`` locks the loop at zero offset and applies a step of 1.05,
+1.25 and 2 times the reach at block 500, QPSK without noise and at 11.4 dB
+and 16QAM at 19.4 dB, both signs, seeds 1 and 2. A run must end locked within
+5 % of the step.
+
+.. list-table:: Steps beyond the reach after lock, ``make cpr-step``
+   :header-rows: 1
+
+   * - build
+     - QPSK runs on the step
+     - blocks from the step to the reopen (QPSK)
+     - 16QAM runs on the step
+   * - P = 32
+     - 24 of 24
+     - 268 to 771, none where the loop pulled the step in alone (3 runs)
+     - 9 of 12
+   * - P = 96
+     - 24 of 24
+     - 242 to 384, none where the loop pulled the step in alone (12 runs)
+     - 9 of 12
+
+We chose these reset values:
+
+- ``reopen_thresh`` 2048 (0.00195/T) in the small build and 640 (0.00061/T)
+  in the large build, about three quarters of the reach. A higher value in
+  the large build, such as the 1536 first proposed, lies above its reach.
+- ``reopen_shift`` 9. With 8 the large build reopened 10 times per seed
+  under the 75 MHz jitter (slow average up to 1068). With 9 and 10 it did
+  not. A longer average delays the reopen after a step and the escape from a
+  16QAM false lock in the large build (about 570 blocks at 8, 9,743 at 9 in
+  the worst run, 7,000 at 10).
+- ``reopen_count`` 64, ``aid_thresh`` 1049 and ``aid_count`` 16 unchanged.
+
+The small build misses the no-reopen rule under the jitter of the jitter
+target at its stated gains. There the loop slips under the jitter because of
+the block recursion pole at -1, the slow average reads up to 2,870 to 3,250,
+above the reach, and no threshold below the reach avoids the reopen. The BER
+is the same with and without the aid (``make cpr-aid``). 16QAM steps beyond
+the reach end off the step in a quarter of the runs in both builds, because
+the aid's detector under-reads a 16QAM residual (about a fifth of a quarter
+turn per block at P = 96). Only the pilot-loss re-arm covers those, and the
+model runs have no pilots.
 
 ``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
 jitter at 50 and 100 MHz for the stated settings on 60,000 symbols a point.

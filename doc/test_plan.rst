@@ -568,6 +568,11 @@ against the latency of the register model, now 137 and 132 cycles.
    * - ``sim-cpr_qam``, ``sim-cpr_qam96``
      - 2 of 2 pass each, bit for bit with the model
      - 21 s, 23 s
+   * - ``sim-cpr_gate``, ``sim-cpr_gate96``
+     - 6 of 6 pass each (random errors at the shift limits, integral impulse,
+       clamp with restart and clear, no reopen after capture and restart,
+       reopen after a step, pilot-loss re-arm)
+     - 62 s, 123 s
    * - ``sim-demap``, ``sim-demap96``
      - 4 of 4 pass each
      - 1 s, 5 s
@@ -765,6 +770,58 @@ outcome against the transmitted data or the channel's true timing.
        symbols late or early, exchanged or not: both outputs carry their own
        tributary, aligned.
 
+Carrier recovery integral path and aid gate
+-------------------------------------------
+
+``test_cpr_gate`` runs on ``svl_cpr`` in both builds (``make sim-cpr_gate``
+and ``make sim-cpr_gate96``). Every test first compares every output symbol,
+every equalizer error and the sequences of ``stat_o.freq`` and
+``stat_o.lock`` with the model, then checks the outcome. The long runs that
+the requirements ask for use the model alone, which these tests show
+bit-exact with the unit on the same settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_random_errors_shift_limits``
+     - Uniform random symbol angles at ``ki_shift`` 0 and 31 and
+       ``aid_shift`` 0 and 15, at the build's own l and the other one, with
+       commits between the corners, a restart and EB idles. Ki = 1 puts the
+       frequency on the clamp, which the test requires to be reached.
+   * - ``test_impulse_start_and_ramp``
+     - An integral impulse on quiet lanes, two runs that differ only in Ki.
+       In the model the start phase and block frequency stay equal until the
+       impulse's block frequency u(b+1), and the start phase of block b+2
+       then differs by exactly P times that difference. The unit's output
+       phases in blocks b+1 and b+2 must follow the floating-point loop of
+       ``dv/model/dpll_float.py`` within 0.02 rad, at l = 1 and l = 2.
+   * - ``test_clamp_restart_and_clear``
+     - X at +0.11/T and Y at -0.11/T with the aid at full gain and the gate
+       held open. Both reach their limit, stay below twice it, and the block
+       that the no-lock clear marks also takes a restart and a pilot-loss
+       re-arm. Both start from zero there and reach the limit again.
+   * - ``test_capture_relock_no_reopen``
+     - Capture from +0.1/T (X) and -0.1/T (Y) at 11.4 dB with the reset gains,
+       a restart and a second capture. The lock must not change after each
+       first lock.
+   * - ``test_step_beyond_reach_reopens``
+     - After lock, X takes a step of 1.25 times the build's measured reach
+       and Y one of half of it, at 16 dB with ``reopen_shift`` 5 and
+       ``reopen_count`` 32. X must reopen and end locked on the step, Y must
+       not reopen.
+   * - ``test_pilot_loss_rearm``
+     - X takes a step beyond the reach with reopening disabled, then
+       ``pilot_lock_i[0]`` falls. The gate must open exactly on the block the
+       fall marks, keep the frequency and pull in the step. A fall on Y while
+       its gate is on changes nothing.
+
+``make cpr-reach``, ``make cpr-gate`` and ``make cpr-step`` are the long runs
+on the model (see ``doc/targets.rst``). The register tests cover
+``CPR_REOPEN`` through the register model in ``dv/tb/regs.py``: reset value,
+read and write with strobes, and ``test_regs_commit`` commits a new value.
+
 Cover points
 ------------
 
@@ -850,6 +907,10 @@ Design review findings
      - ``test_top_relock_and_reset`` relocks at whatever parity the EB has,
        ``test_tlock.test_relock_odd_parity`` places the restart so that the
        preload sees odd parity
+   * - R22 to R25 integral pair, reopen below the reach, ramp at the block
+       edge, slow average preset
+     - not covered at the top level. The unit tests of ``sim-cpr_gate`` and
+       the model runs ``cpr-reach``, ``cpr-gate`` and ``cpr-step`` cover them
 
 Results
 -------
