@@ -909,8 +909,9 @@ final frequency at P = 32, Kp = 2^-5, Ki = 2^-7 and 10 dB SNR was:
      - 0.0011
      - 0.0209
 
-With the aid at its reset settings (``aid_shift`` 3, ``aid_thresh`` 1049,
-about 0.001 cycles per symbol, ``aid_count`` 16) every offset of +/-0.1,
+With the aid and its gate at their reset settings (``aid_shift`` 3,
+``aid_thresh`` 1049, about 0.001 cycles per symbol, ``aid_count`` 16, and the
+reopen settings of the build) every offset of +/-0.1,
 +/-0.05 (one sign), -0.02 and 0.005 cycles per symbol was captured over two
 seeds. The table gives the largest final frequency error and the latest block
 in which the gate switched off. Ki of the large build is given as the
@@ -948,18 +949,15 @@ At the SNR of BER 1e-3 (QPSK at 11.4 dB, 16QAM at 19.4 dB) the gate made no
 change after its first switch-off in 3000 blocks at offsets 0, 0.002, 0.01,
 -0.02 and -0.05 with two seeds, and every final frequency was within 0.0002
 cycles per symbol, in every row above except 16QAM at P = 96. There one run
-with ``ki_shift`` 8 and three with ``ki_shift`` 10 switched on and off again
-during the pull-in (up to 6 changes), and the worst final error was 0.0029
-and 0.0030 cycles per symbol, a quarter turn per block.
+with ``ki_shift`` 8 and five with ``ki_shift`` 10 changed state two to four
+times after the first switch-off, and the worst final error was 0.0029 and
+0.0024 cycles per symbol, about a quarter turn per block (see Known limits).
 
 Below that SNR the gate can open again after lock. At offset 0 over 3750
 blocks (seeds 1 and 2 at 9.5, 10.0 and 10.5 dB) it changed state after its
-first switch-off in two of six runs at P = 32 and Kp = 2^-4 (once at
-10.5 dB), in two of six at Kp = 2^-5 with either Ki (none at 10.5 dB) and in
-one of six at P = 96 (at 9.5 dB). The same run with a gate threshold of 2098
-in the small build had none of these, but its 16QAM pull-in at 19.4 dB
-changed state up to four times and settled up to 0.0093 cycles per symbol
-off the offset, so the reset threshold stays at 1049.
+first switch-off in one of six runs at P = 32 and Kp = 2^-4 (two changes at
+10.0 dB), in none at Kp = 2^-5 with either Ki, and in one of six at P = 96
+with either ``ki_shift`` (at 9.5 dB).
 
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
