@@ -26,6 +26,7 @@ module svl_cpr_aid
   localparam int SLOW_W = SUM_W + REOPEN_SHIFT_MAX + 1;  // |H| <= 2^k * (P * 2^13 + 1)
   localparam int AVG_CMP_W = AID_AVG_W + 2;
   localparam int SLOW_CMP_W = SLOW_W + 5;
+  localparam longint SLOW_BOUND = (longint'(P) * 8192 + 1) << REOPEN_SHIFT_MAX;
 
   // LANE DIFFERENCES
   // Only the low QW bits of a difference are kept, which is the wrap to
@@ -241,9 +242,9 @@ module svl_cpr_aid
 
   `SVL_ASSERT_INIT(a_aid_stages, ST_AID - ST_SUMS + 2 == AID_LAG)
   `SVL_ASSERT_INIT(a_aid_shift, FRAC_W - LOG_P - 15 >= 0)
-  `SVL_ASSERT_INIT(
-      a_slow_fits,
-      SLOW_W >= SUM_W + REOPEN_SHIFT_MAX + 1 && THRESH_W + REOPEN_SHIFT_MAX < SLOW_CMP_W)
+  // The reopen average stays within 2^15 * (P * 2^13 + 1) whatever the epochs
+  // do to k, so its width never wraps.
+  `SVL_ASSERT(a_slow_bound, 64'(slow_q) <= SLOW_BOUND && 64'(slow_q) >= -SLOW_BOUND, clk_i, rst_ni)
   `SVL_ASSERT(a_clear_waits, nolock_o |-> hold_q, clk_i, rst_ni)
   `SVL_ASSERT(a_lock_is_gate, lock_o == !gate_on_q, clk_i, rst_ni)
   `SVL_ASSERT(a_taken_ahead,
