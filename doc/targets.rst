@@ -444,11 +444,20 @@ the aid's detector under-reads a 16QAM residual (about a fifth of a quarter
 turn per block at P = 96). Only the pilot-loss re-arm covers those, and the
 model runs have no pilots.
 
+The same under-reading shows in the whole chain. In the 16QAM run of
+``test_top_ber`` (20 dB, seed 1, chain model alone) the X loop closes at
+cycle 1,013 with +0.0016/T left and drifts to +0.0033/T with the gate
+closed, while its slow average stays between 0 and 1,400. X never finds pilot
+lock, so no pilot lock falls and nothing re-arms the aid, and the test fails.
+With ``reopen_thresh`` 512 the run reopens, relocks and passes, and with 1024
+it does not. 512 lies only 1.5 times above the QPSK slow-average peak, so we
+keep 2048 and list the case.
+
 ``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
 jitter at 50 and 100 MHz for the stated settings on 60,000 symbols a point.
-``test_cpr_targets.test_capture_stated`` passes (10.90, 10.91 and 10.88 dB).
-``test_cpr_targets.test_jitter_stated`` fails with 14.04 dB at 50 MHz, a
-penalty of 4.04 dB, and no BER 1e-3 at 100 MHz. It is listed as a known
+``test_cpr_targets.test_capture_stated`` passes (10.59, 10.62 and 10.67 dB).
+``test_cpr_targets.test_jitter_stated`` fails with 13.29 dB at 50 MHz, a
+penalty of 3.29 dB, and no BER 1e-3 at 100 MHz. It is listed as a known
 failure.
 
 Timing recovery

@@ -145,7 +145,7 @@ def reset_values(p):
         CPR_AID: (fields(en=(1, 0), shift=(3, 4), count=(16, 8), thresh=(1049, 16)), 0xFFFFFFF1),
         CPR_NOLOCK: (1536, 0xFFFF),
         TL_ACQ: (1024 if small else 384, 0xFFFF),
-        CPR_REOPEN: (fields(thresh=(2048 if small else 1536, 0), shift=(8, 16), count=(64, 20)), 0xFFFFFFFF),
+        CPR_REOPEN: (fields(thresh=(2048 if small else 640, 0), shift=(9, 16), count=(64, 20)), 0xFFFFFFFF),
         IRQ_ENABLE: (0, 0x1F),
     }
     ro = {
