@@ -572,7 +572,7 @@ against the latency of the register model, now 137 and 132 cycles.
      - 6 of 6 pass each (random errors at the shift limits, integral impulse,
        clamp with restart and clear, no reopen after capture and restart,
        reopen after a step, pilot-loss re-arm)
-     - 62 s, 123 s
+     - 38 s, 40 s
    * - ``sim-demap``, ``sim-demap96``
      - 4 of 4 pass each
      - 1 s, 5 s
@@ -803,9 +803,9 @@ bit-exact with the unit on the same settings.
        that the no-lock clear marks also takes a restart and a pilot-loss
        re-arm. Both start from zero there and reach the limit again.
    * - ``test_capture_relock_no_reopen``
-     - Capture from +0.1/T (X) and -0.1/T (Y) at 11.4 dB with the reset gains,
-       a restart and a second capture. The lock must not change after each
-       first lock.
+     - Capture from +0.1/T (X) and -0.1/T (Y) at 11.4 dB with the reset gains
+       and the gate's reset values, a restart and a second capture. The lock
+       must not change after each first lock.
    * - ``test_step_beyond_reach_reopens``
      - After lock, X takes a step of 1.25 times the build's measured reach
        and Y one of half of it, at 16 dB with ``reopen_shift`` 5 and

@@ -232,8 +232,8 @@ async def test_capture_relock_no_reopen(dut):
     """Capture from +0.1/T (X) and -0.1/T (Y) at the SNR of BER 1e-3, then a restart and a capture again.
 
     The slow average and the reopen count start from zero at every close, so the pull-in's residual
-    never reaches the reopen rule: after each close the lock stays set. The unit is bit-exact with the
-    model, whose long runs (make cpr-gate) cover 10^6 symbols.
+    never reaches the reopen rule: after each close the lock stays set. The gate runs at its reset
+    values, so the unit is bit-exact with the model on the settings of its long runs (make cpr-gate).
     """
     p = build_p(dut)
     setting = reset_setting(p)
@@ -243,7 +243,7 @@ async def test_capture_relock_no_reopen(dut):
     snr = cpr_targets.BER_SNR_DB["qpsk"]
     pols = [carrier_symbols(rng, count, step_phase(count, p, 0.0, 0, offset=sign * 0.1), snr) for sign in (1, -1)]
     stream = stream_of(p, blocks, 212, pols)
-    stream.set_cfg(0, **gate_cfg(p, setting, reopen_shift=6, reopen_count=32))
+    stream.set_cfg(0, **gate_cfg(p, setting))
     slots = np.flatnonzero(stream.valid)
     cut = blocks // 2
     stream.restart[slots[cut]] = 1
