@@ -317,7 +317,8 @@ three runs on the bit-true model at the reset gains of each build (V&V and
 the estimator off, one polarization, blocks back to back).
 
 ``make cpr-reach`` measures the reach of the loop without the aid. The loop
-starts locked at zero offset with ``aid_en`` 0, a frequency step of either
+starts locked at zero offset with ``aid_en`` 0, ``reopen_thresh`` 0 and
+``nolock_blocks`` 0, so that no clear restarts it, a frequency step of either
 sign follows at block 64, and the run lasts 8,192 blocks. A step counts as
 pulled in when the mean frequency of the last 1,024 blocks is within 5 % of
 it. Each step runs QPSK without noise and at 11.4 dB, seeds 1 and 2, so eight
@@ -333,16 +334,16 @@ runs a step. The reach is the largest step below which every run pulled in.
    * - P = 32, Kp 2^-5, Ki 2^-10
      - 0.00275/T
      - 0.00300/T, lost in 8 of 8 runs
-     - -0.0030/T to +0.00001/T
+     - -0.0053/T to +0.0050/T
    * - P = 96, Kp 2^-6, Ki 2^-10
      - 0.0008/T
      - 0.0009/T, lost in 3 of 8 runs
-     - -0.00148/T to +0.00161/T
+     - -0.00152/T to +0.00156/T
 
 Without noise the large build still pulls in 0.0010/T, so its reach is set
-by the noisy runs. A lost run ends with the loop slipping or locked a quarter
-turn per block away from the step, and the detector still reads most of the
-residual there.
+by the noisy runs. A lost run without noise ends near zero frequency, and a
+noisy one ends locked about a quarter turn per block (1/(4P)) away from the
+step, where the proportional path sees no error.
 
 ``make cpr-gate`` captures from +0.1/T and -0.1/T at the SNR of BER 1e-3
 (QPSK 11.4 dB, 16QAM 19.4 dB) and then runs 10^6 symbols, with seeds 1 and

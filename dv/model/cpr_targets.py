@@ -314,7 +314,8 @@ def changes_after_lock(locks, start=0, error=None, tolerance=TRUE_LOCK):
 def pulls_in(setting, step, snr_db, seed):
     p = setting.p
     phase = step_phase(REACH_BLOCKS * p, p, step, 64)
-    _, freqs, _ = gate_run(setting, phase, snr_db, seed=seed, aid_en=0)
+    # the gate must not start a no-lock clear in the plain loop's run
+    _, freqs, _ = gate_run(setting, phase, snr_db, seed=seed, aid_en=0, reopen_thresh=0, nolock_blocks=0)
     tail = freqs[-REACH_TAIL:].mean()
     return abs(tail - step) < 0.05 * abs(step), tail
 
