@@ -427,7 +427,7 @@ We chose these reset values:
 
 - ``reopen_thresh`` 2048 (0.00195/T) in the small build and 640 (0.00061/T)
   in the large build, about three quarters of the reach. A higher value in
-  the large build, such as the 1536 first proposed, lies above its reach.
+  the large build, such as 1536, lies above its reach.
 - ``reopen_shift`` 9. With 8 the large build reopened 10 times per seed
   under the 75 MHz jitter (slow average up to 1068). With 9 and 10 it did
   not. A longer average delays the reopen after a step and the escape from a
@@ -437,12 +437,13 @@ We chose these reset values:
 
 The small build misses the no-reopen rule under the jitter of the jitter
 target at its stated gains. There the loop slips under the jitter because of
-the block recursion pole at -1, the slow average reads up to 2,870 to 3,250,
-above the reach, and no threshold below the reach avoids the reopen. The BER
+the block recursion pole at -1, the slow average reads up to 3,107 and
+3,215 (seeds 1 and 2), above the reach, and no threshold below the reach
+avoids the reopen. The BER
 is the same with and without the aid (``make cpr-aid``). 16QAM steps beyond
 the reach end off the step in a quarter of the runs in both builds, because
-the aid's detector under-reads a 16QAM residual (about a fifth of a quarter
-turn per block at P = 96). Only the pilot-loss re-arm covers those, and the
+the aid's detector under-reads a 16QAM residual (at P = 96 it reads about a
+fifth of a residual of a quarter turn per block). Only the pilot-loss re-arm covers those, and the
 model runs have no pilots.
 
 The same under-reading shows in the whole chain. In the 16QAM run of
