@@ -6,6 +6,7 @@ from test_cpr import ERR_DD, LAT, SYM_W, Stream, build_p, cfg, compare, run_stre
 from test_cpr_aid import IMPULSE_ANGLE, RAIL, Recorder, aid_cfg, quiet_lanes, run_and_check
 
 MOD_QPSK = 0
+step_phase = cpr_targets.step_phase
 
 
 # STIMULUS
@@ -30,12 +31,6 @@ def stream_of(p, blocks, seed, pols, mod=MOD_QPSK):
 def carrier_symbols(rng, count, phase, snr_db=None, mod="qpsk"):
     sym, _, _ = chain.tx_stream(rng, count, mod=mod)
     return chain.awgn(sym[0] * np.exp(1j * phase), rng, snr_db)
-
-
-def step_phase(count, p, step, at_block, offset=0.0, phase0=0.3):
-    """Carrier phase with a frequency step of `step` cycles per symbol from block at_block on."""
-    n = np.arange(count)
-    return phase0 + 2 * np.pi * (offset * n + step * np.maximum(n - at_block * p, 0))
 
 
 def history_of(model, name, pol):
