@@ -161,6 +161,7 @@ class CprPolarization:
         self.lock = False
         self.stat_freq = 0
         self.rearm_at = []
+        self.blocks_seen = 0
 
     def clear(self):
         p = self.p
@@ -328,8 +329,6 @@ class CprPolarization:
         dpll = self.dpll_phase(phi, cfg, ring)
         self.aid(self.eps, cfg, cycle)
         return dpll
-
-    blocks_seen = 0
 
     @property
     def freq(self):
