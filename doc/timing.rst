@@ -246,8 +246,8 @@ worst ends at P = 32 are
 explicit carry-save trees and cut every Kp shift register of the loop to four
 bits. Synthesis closed the lane product trees with ripple adders (about 38 ps
 a bit over 40 bits), and the unit fell to -327 ps, so the change was
-reverted in ``ed144e2``. The unit ships in the form of ``5eb5e00``
-(-215 ps at P = 32). ``LAT_CPR`` and ``LAT_CPR_ERR`` are unchanged.
+reverted in ``ed144e2``. The unit kept the form of ``5eb5e00``
+(-215 ps at P = 32) until the integral pair below.
 
 At P = 96 the loop alone misses by 158 ps, from the integral step select
 through the limit and the phase sum, and by 118 ps into the ramp frequency
@@ -259,6 +259,112 @@ and in the whole unit at P = 32 no path of ``svl_cpr_aid`` is among the 20
 worst ends. The whole unit at P = 96 with the aid (``make synth-unit UNIT=svl_cpr P=96``)
 was stopped by the system for lack of memory on the shared machine, so the
 unit has no P = 96 figure with the aid.
+
+Carrier recovery with the integral pair
+---------------------------------------
+
+The DPLL now registers its integral sum as a carry-save pair, and the cycle
+after the loop cycle aligns the pair and takes both halves as operands (see
+"Integral path by cycle" in ``doc/units/svl_cpr.rst``). The loop phase and
+frequency carry 47 + M fraction bits, so the loop phase is 68 bits wide at
+P = 32 and 70 at P = 96, and the frequency and the pair are 79 bits. The lane
+ramp ``m * u(b)`` is a carry-save pair per lane in the loop cycle and one add
+in the next cycle. ``LAT_CPR`` and ``LAT_CPR_ERR`` are unchanged.
+
+The first run of the whole unit on this form (``c2efcfa``) met the clock by
+the estimate (-6 ps) and missed it by 317 ps in the report. Synthesis builds
+for the clock by its own estimate of the layout and gives all spare time to
+area, so adds with time to spare become long carry chains, and the report,
+which charges every net by its fan-out, times such chains late. The worst
+path ran from the frequency through a carry chain of some 50 full adders into
+``psi_q``, and the second worst was the lane ramp add, a 68-bit add alone in
+its cycle (-238 ps). The loop alone at P = 32 on ``fb1c673`` gave -164 ps
+built for the clock and +225 ps built for 2,800 ps, with the same cell count.
+
+The carrier recovery is therefore built for a period of 2,750 ps
+(``SYNTH_PERIOD=2750``) and still timed against the clock of 3,125 ps. The
+option only shortens the period that synthesis aims at. The constraints and
+the reports are those of every other unit. Every row below was built that
+way, except the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - module and build
+     - cells (registers)
+     - report slack
+     - estimate slack
+     - worst path
+     - target
+   * - ``c2efcfa``
+     - ``svl_cpr``, P = 32, built for the clock
+     - 1,040,981 (229,437)
+     - -317 ps
+     - -6 ps
+     - ``g_pol[1].u_dpll.u_loop.freq_q[387]`` to ``g_pol[1].u_dpll.u_loop.psi_q[67]``
+     - ``make synth-unit UNIT=svl_cpr P=32``
+   * - ``fb1c673``
+     - ``svl_cpr``, P = 32
+     - 1,048,442 (230,096)
+     - +152 ps
+     - +1 ps
+     - ``g_pol[1].u_dpll.u_loop.align_q[180]`` to ``g_pol[1].u_dpll.u_loop.eps_threshold_q[13]``
+     - ``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``
+   * - ``fb1c673``
+     - ``svl_cpr_dpll``, P = 32, netlist for layout
+     - 106,213 (18,276)
+     - +180 ps
+     - 0 ps
+     - ``u_loop.psi_q[59]`` to ``u_loop.psi_q[67]``
+     - ``make pnr-synth UNIT=svl_cpr_dpll P=32 SYNTH_PERIOD=2750``
+   * - ``fb1c673``
+     - ``svl_cpr_dpll``, P = 96
+     - 318,881 (54,708)
+     - +90 ps
+     - +8 ps
+     - ``u_loop.psi_q[61]`` to ``u_loop.taken_sum_q[31]``
+     - ``make synth-part P=96 RUN=svl_cpr.dpll SYNTH_PERIOD=2750``
+   * - ``fb1c673``
+     - ``svl_cpr``, P = 96, V&V, DPLL and rotation as black boxes
+     - 513,761 (147,254)
+     - +399 ps
+     - +144 ps
+     - ``g_pol[0].g_polar[82].u_polar.stage_q[273]`` to ``g_pol[0].g_polar[82].u_polar.stage_q[307]``
+     - ``make synth-part P=96 RUN=svl_cpr SYNTH_PERIOD=2750``
+   * - ``fb1c673``
+     - ``svl_cpr_loop``, P = 96
+     - 97,227 (20,180)
+     - +239 ps
+     - +138 ps
+     - ``psi_q[54]`` to ``taken_sum_q[27]``
+     - ``make synth-unit UNIT=svl_cpr_loop P=96 SYNTH_PERIOD=2750``
+
+The estimate slack of a run built for 2,750 ps is taken at that period, so
+it is not comparable with the report slack at the clock.
+
+Built for 2,750 ps the whole unit at P = 32 meets the clock with 152 ps to
+spare, for 0.7 % more cells and 0.6 % more area than the run built for the
+clock. Its worst paths are the aligned integral step into the next
+block-start phase (``psi_q`` and its copy ``eps_threshold_q``) and the
+integral sum into the pair that the next block takes (``taken_sum_q``,
++175 ps). The lane ramp adds are no longer among the 20 worst ends.
+
+At P = 96 the whole unit was not run, because it ran out of memory before on
+the shared machine. One polarization's ``svl_cpr_dpll`` (loop, prefix, aid
+and ramp) ran whole with the constraints of a sub-module, whose ports stand
+for the pipeline registers of the tags, and the unit ran with its V&V, DPLL
+and rotation as black boxes. ``svl_cpr_vv`` and ``svl_cpr_rotate`` were not
+run at P = 96 on this source.
+
+One polarization's ``svl_cpr_dpll`` at P = 32 was laid out from the netlist
+of the table (``make pnr-unit UNIT=svl_cpr_dpll P=32 SYNTH_PERIOD=2750``) with
+the layout constraints of every unit, whose clock is 3,125 ps. It passes the
+checks of ``doc/layout.rst``: 122,196 logic cells on a die of 188.4 um
+square, setup slack +463.7 ps at WC and +1562.7 ps at BC, hold slack
++43.3 ps at WC and +18.2 ps at BC, no DRC violation and no unrouted net. The
+routed netlist is proved equal to its RTL (``make pnr-equiv UNIT=svl_cpr_dpll
+P=32``, exit 0).
 
 Whole design at P = 96
 ----------------------
@@ -651,12 +757,12 @@ its own netlist, so the figures hold for that run only.
      - +1 ps
      - ``side1_q[4]`` to ``u_est.diff_q[31]``
      - ``make synth-unit UNIT=svl_foe P=32``
-   * - ``svl_cpr`` (``5eb5e00``)
-     - 994,469 (219,239)
-     - -215 ps
-     - +65 ps
-     - ``g_pol[0].u_dpll.u_loop.psi_q[31]`` to ``g_pol[0].u_dpll.u_loop.dsum_q[47]``
-     - ``make synth-unit UNIT=svl_cpr P=32``
+   * - ``svl_cpr`` (``fb1c673``, built for 2,750 ps)
+     - 1,048,442 (230,096)
+     - +152 ps
+     - +1 ps
+     - ``g_pol[1].u_dpll.u_loop.align_q[180]`` to ``g_pol[1].u_dpll.u_loop.eps_threshold_q[13]``
+     - ``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``
    * - ``svl_pilot`` (``8b67b09``)
      - 101,362 (36,868)
      - +308 ps
@@ -688,17 +794,13 @@ its own netlist, so the figures hold for that run only.
      - ``paddr_i[10]`` to ``prdata_o[0]``
      - ``make synth-glue P=32``
 
-The units and the glue add up to 7,544,937 cells, 1,169,319 of them
+The units and the glue add up to 7,598,910 cells, 1,180,176 of them
 registers, and 74 register file macros. This is the figure we give for the
 whole small build, because ``make synth P=32`` was not run (see below).
 
-One unit misses the clock by the report slack.
-
-- ``svl_cpr``: the integral sum through the compares and the weighted lane
-  terms (-215 ps), the lane products of the frequency (-154 ps and -126 ps)
-  and the integral step into the ramp frequency copies (-115 ps), see
-  Carrier recovery with the frequency aid. The rotation is not among the
-  worst ends.
+No unit misses the clock by the report slack. ``svl_cpr`` meets it built for
+a period of 2,750 ps and misses it by 317 ps built for the clock, see
+Carrier recovery with the integral pair.
 
 ``svl_foe`` now meets the clock with 14 ps to spare, on the update of the
 difference between the window angle and the smoothed estimate. The estimate
@@ -828,9 +930,10 @@ The following were not run, so no figure here stands for them.
   above). The small build has not been run bottom-up, so its table above
   still comes from the unit runs.
 - ``svl_cpr_loop`` alone on ``3cf90e2``.
-- ``svl_cpr`` with the frequency aid as a whole unit at P = 96. Only
-  ``svl_cpr_loop`` and ``svl_cpr_aid`` ran alone, and the unit's P = 96 row
-  belongs to ``3cf90e2``, before the aid.
+- ``svl_cpr`` as a whole unit at P = 96. On ``fb1c673`` its DPLL ran whole
+  and the unit ran with the V&V, DPLL and rotation as black boxes, while
+  ``svl_cpr_vv`` and ``svl_cpr_rotate`` did not run on that source. The
+  unit's row in the P = 96 table belongs to ``3cf90e2``, before the aid.
 - ``svl_foe`` at P = 32 after the two changes above. Its row in the small
   build's table is from before them.
 - Hold timing and the fast corner in synthesis, which times setup only.
