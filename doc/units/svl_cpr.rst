@@ -733,8 +733,8 @@ the four operands ``fc``, both halves of ``j(b)`` and
 3. the lane ramp ``m * u(b)`` of every lane m, a carry-save tree of one
    shifted copy of each operand per set bit of m, registered as a pair,
 4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
-   from ``fc - f(b-2)`` registered a cycle ahead for each clamp case, plus the
-   other three operands and one carry-propagate add.
+   from the four operands and the stored ``f(b-2)``, with one carry-propagate
+   add.
 
 An integral sum ``D(b)`` with l = 1 therefore first moves the lane phases of
 block b + 1 (through ``m * u(b+1)``, lane 0 not at all), then the start phase
