@@ -730,8 +730,9 @@ the four operands ``fc``, both halves of ``j(b)`` and
 1. the start-phase sum ``psi(b+1)`` of step 7, one carry-save tree with the
    counts and one carry-propagate add into the ``psi`` register,
 2. the frequency update ``f(b)`` of step 1, one carry-propagate add,
-3. the lane ramp ``m * u(b)`` of every lane m, a carry-save tree of one
-   shifted copy of each operand per set bit of m, registered as a pair,
+3. the lane ramp ``m * u(b)`` of every lane m: each lane group reduces the
+   four operands to a pair, and each lane sums one shifted copy of that pair
+   per set bit of m in a carry-save tree, registered as a pair,
 4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
    from the four operands and the stored ``f(b-2)``, with one carry-propagate
    add.
