@@ -156,7 +156,9 @@ when the loops were locked. A timing acquisition time-out restarts the carrier
 recovery in the same way. PILOT_LOSS is never set by a start (reset, relock,
 LOS or a timing acquisition time-out), nor by a pilot lock lost before the
 first lock of that start in the equalizer's last phase. The pilot-lock loss count of
-``SNAP_EVENTS`` counts the same events.
+``SNAP_EVENTS`` counts the same events. A pilot lock lost while carrier lock
+is set switches the carrier recovery's frequency aid on again, so it also
+sets CPR_LOSS, during start-up as well.
 
 Register map
 ------------
@@ -341,6 +343,11 @@ Register map
      - RW
      - see below
      - TIMEOUT 15:0
+   * - 0x0AC
+     - CPR_REOPEN
+     - RW
+     - see below
+     - REOPEN_THRESH 15:0, REOPEN_SHIFT 19:16, REOPEN_COUNT 31:20
    * - 0x100
      - SNAP_FE_AGC
      - RO
@@ -528,6 +535,8 @@ estimator on, V&V off and the DPLL on.
      - AID_EN 1, AID_SHIFT 3, AID_COUNT 16, AID_THRESH 1049
    * - CPR_NOLOCK
      - 1536
+   * - CPR_REOPEN
+     - REOPEN_THRESH 2048 (small) or 640 (large), REOPEN_SHIFT 9, REOPEN_COUNT 64
    * - TL_ACQ
      - TIMEOUT 1024 (small) or 384 (large)
 

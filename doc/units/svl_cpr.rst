@@ -44,6 +44,9 @@ Ports
    * - ``restart_i``
      - 1
      - restart pulse (relock, loss of signal or a timing acquisition restart)
+   * - ``pilot_lock_i``
+     - 2
+     - pilot lock per polarization, a falling edge re-arms the aid
    * - ``x_o``, ``y_o``
      - ``sym_t [P]``
      - rotated symbols
@@ -121,8 +124,9 @@ two per cycle and run beside V&V, so they add no latency.
 Blocks are numbered in the order in which valid blocks arrive. Block b is the
 b-th valid block since the last reset or restart, starting at b = 0. Every
 state update below is per valid block, so the results depend only on the
-sequence of valid blocks and never on where the idle cycles fall. Quantities
-of a block with negative number are zero.
+sequence of valid blocks and never on where the idle cycles fall, except for
+the block that a DPLL clear or a pilot-loss re-arm marks (see Frequency aid).
+Quantities of a block with negative number are zero.
 
 Number formats
 --------------
@@ -136,19 +140,29 @@ Number formats
      - 16-bit binary angle, 2^16 = 2*pi
    * - wrapped lane error ``eps``
      - signed, 16-bit angle units, in [-2^13, 2^13)
-   * - loop phase ``psi``, frequency ``f``
-     - 40 bits, 16 integer and 24 fraction bits of the 16-bit angle, taken
-       modulo 2^40
+   * - loop phase ``psi``, lane phase ``w``, block frequency ``u``
+     - 16 integer and F fraction bits of the 16-bit angle, taken modulo
+       2^(16+F)
+   * - frequency ``f``
+     - signed, F fraction bits, 79 bits
    * - integral error sum ``D``
-     - signed, 16-bit angle units with 16 fraction bits, 48 bits
-   * - stored frequency ``f``
-     - signed, the format of ``psi``, 42 bits
+     - signed, 16 fraction bits, ``|D| < 2^46``, held as a carry-save pair
+       modulo 2^79
+   * - ramp frequency ``g``
+     - 24 fraction bits, taken modulo 2^40
+   * - ramp correction ``delta``
+     - signed, 8 fraction bits, 24 bits
    * - aid block sum ``A``
      - signed, 16-bit angle units, ``|A| <= P * 2^13``
    * - aid average ``G``
      - signed, ``A`` units with 3 fraction bits, 24 bits
    * - aid increment ``a``
-     - signed, the format of ``f``, 40 bits
+     - signed, 24 fraction bits, 40 bits
+
+``M = ceil(log2(P))`` is 5 in the small build and 7 in the large. The loop
+carries ``F = 47 + M`` fraction bits (52 and 54), which are the 16 fraction
+bits of ``D`` plus the largest integral shift (``ki_shift`` 31 and M). The
+aid increment needs at most 24 of them.
 
 ``rsat(v, s, w)`` denotes round half up by s bits followed by saturation to w
 signed bits, ``(v + 2^(s-1)) >> s`` with an arithmetic shift. ``>>`` on a
@@ -191,11 +205,19 @@ epoch.
    * - ``aid_shift``
      - aid gain, 0 to 15
    * - ``aid_count``
-     - blocks in a row on one side of the threshold that switch the gate.
+     - close count, blocks in a row below ``aid_thresh`` that close the gate.
        0 acts as 1.
    * - ``aid_thresh``
-     - residual frequency threshold of the gate in units of 2^-20 cycles per
+     - close threshold, residual frequency in units of 2^-20 cycles per
        symbol
+   * - ``reopen_thresh``
+     - reopen threshold, in the units of ``aid_thresh``. 0 never reopens the
+       gate.
+   * - ``reopen_shift``
+     - k, the slow average of the reopen rule runs over 2^k blocks, 0 to 15
+   * - ``reopen_count``
+     - reopen count, blocks in a row above ``reopen_thresh`` that reopen the
+       gate. 0 acts as 1.
    * - ``nolock_blocks``
      - blocks in a row with the gate on after which the DPLL is cleared, 0
        for never
@@ -219,7 +241,9 @@ zero, and the first valid block after the last high cycle starts the loops.
 
 The top drives ``restart_i`` on a relock, during loss of signal and on every
 restart of timing acquisition, so each of these clears the frequency and
-re-arms the aid of both polarizations.
+re-arms the aid of both polarizations. A DPLL clear after the no-lock count
+does the same for one polarization, and a loss of pilot lock re-arms the aid
+of one polarization and keeps its loop state (see Frequency aid).
 
 Ring classes
 ------------
@@ -313,37 +337,41 @@ Parallel DPLL
 
 The DPLL works on ``phi_k = (theta_k - vv_k) mod 2^16``. Block b uses the
 state ``psi(b)`` (block-start phase, proportional and integral parts together)
-and ``f(b)`` (integral frequency per symbol), and forms:
+and ``f(b-1)`` (integral frequency per symbol), and forms:
 
-1. Frequency. ``f(b) = f(b-1) + j(b) + a(b-5)``, taken exactly, with the
-   integral step ``j(b) = sign40(step(D(b-l)) mod 2^40)`` and the aid
-   increment ``a`` of the block five blocks earlier (see Frequency aid).
-   ``step(D) = D >> s`` for ``s = ki_shift + M - 8 >= 0`` and ``D << -s``
-   otherwise. ``M = ceil(log2(P))`` (5 in the small build, 7 in the large), so
-   ``Ki = 2^-ki_shift`` acts on the block mean in the small build. Limit:
-   when ``f(b-1) >= 2^37``, a ``j(b)`` or ``a(b-5)`` that is not negative is
-   replaced by 0, and when ``f(b-1) < -2^37``, a negative one is replaced by
-   0. The frequency therefore stops at the first value at or beyond
-   +/-1/(8T) and never wraps. ``u(b) = f(b) mod 2^40`` is the frequency that
-   steps 7 and 8 use.
+1. Frequency. The stored frequency enters the update clamped to the limit
+   2^(F+13), which is 1/(8T):
+
+   - ``fc = 2^(F+13)`` when ``f(b-1) >= 2^(F+13)``,
+   - ``fc = -2^(F+13)`` when ``f(b-1) < -2^(F+13)``,
+   - ``fc = f(b-1)`` otherwise.
+
+   Then ``f(b) = fc + j(b) + a(b-5) * 2^(F-24)``, exact, with the integral
+   step ``j(b) = D(b-l) * 2^(31 - ki_shift)`` and the aid increment ``a`` of
+   the block five blocks earlier (see Frequency aid). ``u(b) = f(b) mod
+   2^(16+F)`` is the frequency of block b, which steps 7 and 8 use.
 2. Ramp. ``c_k = (((phi_k * 2^24 - k * g) mod 2^40) >> 24) mod 2^14`` with the
-   ramp frequency ``g = f(b-3) mod 2^40``.
-3. Lane errors. With ``p = (psi(b) >> 24) mod 2^14`` and
+   ramp frequency ``g = (f(b-3) >> (F-24)) mod 2^40``.
+3. Lane errors. With ``p = (psi(b) >> F) mod 2^14`` and
    ``t_k = (c_k - p) mod 2^14``, ``eps_k = t_k - 2^13`` for an inner or outer
    symbol. For a middle-ring symbol ``eps_k = t_k - 3356`` when
    ``t_k < 2^13`` and ``eps_k = t_k - 13028`` otherwise.
-4. Ramp correction. ``delta = ((f(b-1) - f(b-3)) >> 16) mod 2^24``, read as
-   a signed 24-bit value with 8 fraction bits.
+4. Ramp correction. ``delta = ((f(b-1) - f(b-3)) >> (F-8)) mod 2^24``, read
+   as a signed 24-bit value with 8 fraction bits.
 5. Sums. ``S = sum_k eps_k``, ``T = sum_k (P-1-k) * eps_k`` and
    ``S8 = S * 2^8 - (P*(P-1)/2) * delta``.
 6. Integral sum. ``D(b) = S8 * 2^8 - T * 2^(16 - kp_shift)``, exact, with 16
    fraction bits.
 7. Next block-start phase.
-   ``psi(b+1) = (psi(b) + S8 * 2^(16 - kp_shift) + P * u(b)) mod 2^40``.
+   ``psi(b+1) = (psi(b) + S8 * 2^(F - 8 - kp_shift) + P * u(b)) mod 2^(16+F)``.
 8. Lane phase. With ``pre_m = eps_0 + ... + eps_m`` and
    ``pre8_m = pre_m * 2^8 - (m*(m+1)/2) * delta``,
-   ``w_m = (psi(b) + pre8_m * 2^(16 - kp_shift) + m * u(b)) mod 2^40``,
-   and the DPLL phase of lane m is ``w_m >> 24``.
+   ``w_m = (psi(b) + pre8_m * 2^(F - 8 - kp_shift) + m * u(b)) mod 2^(16+F)``,
+   and the DPLL phase of lane m is ``w_m >> F``.
+
+In angle units the step of step 1 is ``Ki * D / 2^M`` with
+``Ki = 2^-ki_shift``, so Ki acts on the block mean in the small build and on
+0.75 times it in the large. No step divides by P.
 
 The middle ring has two points in every quarter turn, at pi/4 -/+ atan(1/2).
 With ``H = 4836 = round(2^14 * atan(1/2) / (pi/2))`` they sit at
@@ -354,12 +382,19 @@ wrap, so the detector keeps the period pi/2 of the QPSK one.
 
 ``kp_shift``, ``ki_shift`` and l are those of block b. With l = 1, block b
 uses the integral sums of every block up to b - 1, and with l = 2 up to b - 2.
-A change of l between epochs uses one ``D`` twice or skips one. A block with
-``dpll_en`` low has DPLL phase zero and sets ``f(b) = D(b) = psi(b+1) = 0``.
-Its lane errors are still formed by steps 2 and 3 from ``psi(b)`` and
-``f(b-3)``, and the frequency aid processes it like any other block.
-``D`` is held in 48 bits, two's complement, and cannot overflow. ``f`` stays
-within 41 bits.
+The small build runs at l = 1 (L = 32). Both builds accept l = 2, and the
+large build may run at it. A change of l between epochs uses one ``D`` twice
+or skips one. A block with ``dpll_en`` low has DPLL phase zero and sets
+``f(b) = D(b) = psi(b+1) = 0``. Its lane errors are still formed by steps 2
+and 3 from ``psi(b)`` and ``f(b-3)``, and the frequency aid processes it like
+any other block.
+
+The clamp reads only the stored frequency, so it is decided from the top bits
+of its register, and the sign of the new step plays no part. A frequency
+beyond the limit therefore moves from the limit itself at the next update.
+It can pass the limit by one step and one aid increment at most. With
+``|D| < 2^46`` a step is below 2^77 and an aid increment at most 2^(F+13), so
+``f`` stays below 2^78 in magnitude and never wraps in its 79 bits.
 
 ``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
 against it, and lane m lies m symbols later. Step 8 therefore adds
@@ -381,7 +416,7 @@ lane low bits ``c_k`` and their sums are formed two cycles ahead of the loop
 cycle. The correction of steps 4, 5 and 8 then moves the errors linearly
 (without a new wrap) to the frequency of the previous block. Only the newest
 integral step is missing from the errors of a block. It still enters its
-phase through ``f(b)``. The floating-point model below gives the cost of this
+phase through ``u(b)``. The floating-point model below gives the cost of this
 ramp.
 
 The proportional loop closes in one cycle in compare-and-count form. Each
@@ -408,20 +443,32 @@ the integral sum takes the lane terms
 middle-ring lanes only) and the same terms times ``P-1-k`` from carry-save
 trees. Products by P and by ``P*(P-1)/2`` are split into shifted operands in
 the same way, subtracted terms enter as complements, and every Kp shift amount
-is registered a cycle ahead.
+is registered a cycle ahead. The integral phase is folded into ``psi``, so it
+is part of the common compare threshold and never a per-lane term.
 
-The integral sum of a block is formed in its own loop cycle, and the next
-loop cycle adds its step. The integral phase is folded into ``psi``, so it is
-part of the common compare threshold and never a per-lane term.
+The integral sum is never carry-propagated. It is formed from the
+compare-and-count lane terms and the correction of step 4, which holds no part
+of the newest step, so it always has 16 fraction bits, and the loop cycle
+registers it as a carry-save pair. The step ``2^(31 - ki_shift)`` is a left
+shift into the F fraction bits of the frequency, so each half of the pair is
+shifted on its own and no bit is dropped. Every sum that takes the two halves
+as operands thus gives exactly the result that ``D`` itself would, and the
+split of ``D`` between the halves is not visible.
 
 Frequency aid
 -------------
 
 The aid measures the residual frequency of every block from its lane errors
 ``eps_k`` (step 3, every ring class) and adds a multiple of it to the DPLL
-frequency while its gate is on. Block b of the aid is numbered like the loop,
-from the latest restart or DPLL clear, and the aid state of block -1 is
-``eps_(P-1) = 0``, ``G = 0``, gate on, ``run = 0`` and ``idle = 0``.
+frequency while its gate is on. The gate closes, which is CPR lock, once a
+fast average of the measure has stayed below the close threshold for the
+close count. While the gate is closed a much slower average of the same
+measure is kept, and the gate opens again only when that average has stayed
+above the reopen threshold for the reopen count, or when pilot lock is lost.
+
+Block b of the aid is numbered like the loop, from the latest restart or
+DPLL clear. The aid state of block -1 is ``eps_(P-1) = 0``, ``G = 0``,
+``H = 0``, gate on, ``run = 0``, ``up = 0`` and ``idle = 0``.
 
 1. Lane differences. ``d_0 = wrap14(eps_0(b) - eps_(P-1)(b-1))`` and
    ``d_k = wrap14(eps_k(b) - eps_(k-1)(b))`` for k = 1 to P-1, where
@@ -429,40 +476,96 @@ from the latest restart or DPLL clear, and the aid state of block -1 is
 2. Block sum. ``A(b) = d_0 + ... + d_(P-1)``. ``A(b) / P`` is the residual
    frequency in 16-bit angle units per symbol, unambiguous up to 1/(8T).
 3. Aid increment. ``a(b) = A(b) * 2^(24 - M - aid_shift)`` when ``aid_en`` is
-   set and the gate was on before block b, else ``a(b) = 0``. It enters the
-   block frequency ``u(b+5)`` of step 1, so the aid latency is five blocks.
+   set and the gate is on before block b, else ``a(b) = 0``. It enters the
+   frequency ``f(b+5)`` of step 1, so the aid latency is five blocks.
    Blocks below 5 get ``a(b-5) = 0``.
-4. Average. ``G(b) = G(b-1) + A(b) - (G(b-1) >> 3)``. ``G / 8`` follows the
-   block sum with a time constant of eight blocks.
-5. Sides. Block b is low when ``2 * |G(b)| < P * aid_thresh`` and high when
-   ``|G(b)| >= P * aid_thresh``, so the gate switches off below the threshold
-   and on again only from twice the threshold.
-6. Gate. ``run`` has 8 bits. With the gate on, ``run`` counts the low blocks
-   in a row (a block that is not low sets it to 0). With the gate off, it
-   counts the high blocks in a row. When ``run`` after the block is at least
-   ``max(aid_count, 1)``, the gate changes state and ``run`` is set to 0, so
-   an epoch that lowers ``aid_count`` below the current count switches the
-   gate at the next counted block.
+4. Fast average. ``G(b) = G(b-1) + A(b) - (G(b-1) >> 3)`` on every block.
+   ``G / 8`` follows the block sum with a time constant of eight blocks.
+5. Close rule. With the gate on before block b, the block is low when
+   ``2 * |G(b)| < P * aid_thresh``. ``run`` (8 bits) counts the low blocks in
+   a row, and a block that is not low sets it to 0. When ``run`` after the
+   block is at least ``max(aid_count, 1)`` the gate closes and ``run`` is set
+   to 0. An epoch that lowers ``aid_count`` below the current ``run``
+   therefore closes the gate at the next low block.
+6. Reopen rule. With the gate off before block b,
+   ``H(b) = H(b-1) + A(b) - (H(b-1) >> k)`` with ``k = reopen_shift``, and
+   the block is high when ``reopen_thresh`` is not zero and
+   ``16 * |H(b)| >= P * reopen_thresh * 2^k``. ``up`` (12 bits) counts the
+   high blocks in a row, and a block that is not high sets it to 0. When
+   ``up`` after the block is at least ``max(reopen_count, 1)`` the gate opens
+   and ``H`` and ``up`` are set to 0. With the gate on before block b, ``H``
+   and ``up`` stay 0.
 7. Lock. ``stat_o.lock[p]`` is high while the gate of polarization p is off.
-   It takes the gate state after the latest valid block that passed step 6,
-   and it is low after reset. The first block after a restart or a DPLL
-   clear starts from the gate on, so the lock bit normally falls there.
+   It takes the gate state after the latest valid block that passed steps 5
+   and 6, and it is low after reset. The first block after a restart or a
+   DPLL clear starts from the gate on, so the lock bit normally falls there.
 8. No-lock count. ``idle(b) = idle(b-1) + 1`` when the gate is on after
    block b, else 0, saturating at 2^16 - 1. When ``nolock_blocks`` is not
-   zero and ``idle(b)`` equals it, block ``b + 34`` of the same polarization
-   becomes the first block of a DPLL clear. ``idle`` stays 0 for the blocks
-   b + 1 to b + 33.
+   zero and ``idle(b)`` equals it, block b requests a DPLL clear of its
+   polarization. ``idle`` then stays 0 until a block 0 of the aid (the
+   cleared block or the first block of a restart) has passed this step.
+
+``H`` and ``up`` are zero whenever the gate closes, so the slow average
+starts afresh with the first block after a close and the residual of a
+pull-in never reaches it. ``H / 2^k`` follows the block sum with a time
+constant of 2^k blocks, and ``|H| <= 2^k * (P * 2^13 + 1)``. Both thresholds
+are in units of 2^-20 cycles per symbol, the unit of ``16 * A / P``. The
+close rule has no hysteresis of its own. The slow average and the long
+reopen count keep noise near the SNR of BER 1e-3 from reopening the gate,
+while a residual that the loop cannot hold still reopens it.
 
 The aid and the gate use the configuration of the block being processed, so
-a new epoch changes the gain, threshold and counts from its first block on
-without touching the gate state, the average or the counts.
+a new epoch changes the gain, thresholds, counts and ``k`` from its first
+block on without touching the gate state, the averages or the counts.
 
-A DPLL clear acts on one polarization as a restart acts on the DPLL. The
-cleared block is DPLL block 0. ``psi``, ``f``, ``D``, the ramp history and the
-aid state of that polarization restart from zero, so the gate is on again. The
-V&V state, the error phase counter, the block numbering of the other
-polarization and the latency are not affected. A restart whose first block
-is at or before the block that a clear waits for cancels that clear.
+DPLL clear and pilot-loss re-arm
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DPLL clear and a pilot-loss re-arm of polarization p are requests that
+travel as flags with a block. A request raised in cycle t marks the first
+valid block on the input ports in cycle t or later, and it waits for that
+block however long the input stays idle. These two flags are the only
+results that depend on where the idle cycles fall.
+
+- No-lock clear. Block b, on the input ports in cycle t_b, raises its request
+  in cycle t_b + 34. Without an idle cycle in between it marks block b + 34,
+  with one it marks block b + 33. A restart whose first block enters after
+  block b and no later than the block the request would mark cancels it.
+- Pilot-loss re-arm. When ``pilot_lock_i[p]`` is high in cycle t - 1 and low
+  in cycle t, the re-arm of p is raised in cycle t + 1.
+
+A block marked with a clear is DPLL block 0 of polarization p. ``psi``,
+``f``, ``D``, the ramp history and the aid state of that polarization restart
+from zero, so the gate is on again. The V&V state, the error phase counter,
+the other polarization and the latency are not affected.
+
+A block marked with a re-arm whose gate is off before it starts with
+``G = 0``, gate on, ``run = 0``, ``H = 0`` and ``up = 0``, so steps 3 to 8
+treat it like the first block after a restart. ``psi``, ``f``, ``D``, the
+ramp history, ``eps_(P-1)`` of the previous block and the increments ``a``
+already formed are kept. With the gate on the flag has no effect.
+
+The re-arm keeps the frequency. A loss of pilot lock with the gate off means
+that the loop slips on a residual beyond its reach, typically after a
+frequency step, and the aid only has to pull in that step. Clearing the
+frequency would make it pull in the whole offset again, up to 1/(8T) with
+the estimator off, and lose the data for that time. A frequency that is far
+off is still cleared by the no-lock count, which runs again from the re-arm.
+
+The top drives ``pilot_lock_i`` with ``stat_o.lock`` of svl_pilot, which falls
+in cycle t + 4 for the block that entered the pilot unit in cycle t, 37 cycles
+after it entered this unit. A loss of pilot lock found on block b of this
+unit therefore re-arms block b + 42, or b + 41 with an idle between, at the
+aid step in cycle 33 of that block, and its aid increment reaches the
+frequency five blocks later. A restart also takes the pilot lock down. That
+fall marks a block a few blocks after block 0, where the gate is still on
+unless ``aid_count`` is below 5, so it changes nothing.
+
+One block can carry a restart, a clear and a re-arm at once. A restart
+implies the clear of both polarizations and a clear implies the re-arm, so
+the block is block 0 of the DPLL and the aid. A commit landing on the same
+block only selects the configuration the block is processed with. None of
+the presets depends on the configuration, so the order is free.
 
 The aid gain acts on the block sum scaled by 2^-M like the integral sum, so
 in the large build it is 0.75 times the nominal 2^-aid_shift per block. The
@@ -470,52 +573,176 @@ lane errors of a block carry the ramp of ``f(b-3)`` and the proportional step
 of the previous block, and these terms largely cancel over the sum, which
 without wraps equals ``eps_(P-1)(b) - eps_(P-1)(b-1)``. The wraps of step 1
 are what count the quarter turns of a residual ramp and make the sum a
-frequency measure. After lock the sum reads about zero, and the average keeps
+frequency measure. After lock the sum reads about zero, and the averages keep
 single-block wraps from reaching the gate.
+
+Reset values of the gate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The close rule keeps ``aid_thresh`` 1049 (about 0.001 cycles per symbol) and
+``aid_count`` 16. The reopen threshold must lie below the reach of the loop
+without the aid, so that a step the loop cannot pull in by itself reopens the
+gate, and the slow average must stay below it on noise and jitter at the SNR
+of BER 1e-3. Every figure below comes from the bit-true model at the reset
+gains, two seeds per case.
+
+``make cpr-reach`` locks the loop, switches the aid off and applies frequency
+steps of both signs (QPSK, 8192 blocks, no noise and 11.4 dB). The reach is
+the largest step that every run pulled in, and the reopen threshold is set
+to about three quarters of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - reach
+     - first step lost
+     - ``reopen_thresh``
+   * - P = 32, Kp = 2^-5, Ki = 2^-10
+     - 0.00275/T
+     - 0.00300/T
+     - 2048 (0.00195/T)
+   * - P = 96, Kp = 2^-6, Ki = 2^-10
+     - 0.0008/T
+     - 0.0009/T
+     - 640 (0.00061/T)
+
+``make cpr-gate`` captures from +/-0.1/T and then runs 10^6 symbols, also
+after a restart and after a pilot-loss re-arm. With ``reopen_shift`` 8 or 9
+the gate never reopened after a true lock (frequency within 0.0002/T), for
+QPSK at 11.4 dB and 16QAM at 19.4 dB in both builds. The peak of
+``16 * |H| / (P * 2^k)`` after lock at k = 9 is given below, in the units of
+``reopen_thresh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - QPSK, 11.4 dB
+     - 16QAM, 19.4 dB
+   * - P = 32
+     - 280 to 351
+     - 81 to 96
+   * - P = 96
+     - 132 to 197
+     - 35 to 89
+
+``make cpr-jitter`` adds the frequency jitter of the jitter target at the
+SNR where that loop reaches BER 1e-3. At P = 96 (Kp = 2^-6, Ki = 2^-8,
+75 MHz, 12.27 dB) the gate reopened 10 times per seed at k = 8 and never at
+k = 9 (peak 502 to 676, never for 64 blocks in a row), which sets
+``reopen_shift`` to 9 in both builds.
+
+``make cpr-step`` applies steps of 1.05, 1.25 and 2 times the reach after
+lock (QPSK, no noise and 11.4 dB, both signs). Every run ended locked on the
+step in both builds. Where the loop alone could not pull the step in, the
+gate reopened 270 to 800 blocks after the step at k = 9, most of that time
+being the rise of the slow average.
 
 Integral path by cycle
 ----------------------
 
-Both builds use the same schedule. The products by P, by ``P*(P-1)/2`` and
-by m are one shifted operand per set bit (P = 32 is one operand, P = 96
-two). The cycles are those of the timing table for block b.
+Both builds use the same schedule. They differ only in their widths and in
+how many shifted operands a constant product takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - P = 32
+     - P = 96
+   * - M, F
+     - 5, 52
+     - 7, 54
+   * - ``psi``, ``u``, lane ramp (bits)
+     - 68
+     - 70
+   * - ``f`` and the pair of ``D`` (bits)
+     - 79
+     - 79
+   * - operands of ``P * x``
+     - 1 (``x << 5``)
+     - 2 (``x << 6``, ``x << 5``)
+   * - ``P*(P-1)/2``
+     - 496
+     - 4560
+   * - lane groups, 8 lanes each
+     - 4
+     - 12
+   * - l
+     - 1 (L = 32)
+     - 1 or 2 (L = 96 or 192)
+
+Cycle c below starts from the registers of row c of the timing table and ends
+in those of row c + 1, so the loop cycle 30 starts from the low-bit sums and
+ends in the lane errors. The rows are those of block b. A register that feeds
+a whole block (the pair, ``f``, ``a``, ``psi``, ``delta`` and the Kp shift)
+is copied once per lane group, and each group reads its own copy.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
      - integral path
+   * - 27
+     - The ramp copies take ``g = (f(b-3) >> (F-24)) mod 2^40``. This is the
+       frequency of the loop cycle running in the same cycle when blocks b - 3
+       to b follow each other, else the stored frequency or the one before
+       it. Blocks 0 to 2 take ``g = 0``.
+   * - 28
+     - Lane low bits ``c_k`` (step 2).
    * - 29
-     - The loop input registers take ``a(b-5)`` from the aid history, the
-       integral shift split into left and right amounts, and every Kp shift
+     - Lane offset sums. The loop input registers take ``a(b-5)`` from the
+       aid history, the shift ``31 - ki_shift``, l and every Kp shift
        amount.
    * - 30
-     - Loop cycle. ``step(D(b-l))`` is a shift of the registered ``D``. The
-       limit drops it or ``a(b-5)`` by the top bits of ``f(b-1)``. Both
-       enter ``psi(b+1)`` as carry-save operands beside ``P * f(b-1)``, with
-       no carry-propagate add between them and the ``psi`` register.
-       ``D(b)`` is summed and registered. ``f(b)``, its copies and
-       ``delta(b+1)`` are added and registered. The lane products
-       ``m * f(b-1)`` are formed from the registered copies of ``f`` and
-       registered with ``j(b)`` and ``a(b-5)``.
+     - Loop cycle, described below.
    * - 31
-     - ``m * u(b)`` as ``m * f(b-1)`` plus the shifted copies of ``j(b)`` and
-       ``a(b-5)``. Wrapped lane differences of the aid.
+     - The lane ramp pair of every lane is closed by one carry-propagate
+       add, modulo 2^(16+F). Wrapped lane differences of the aid.
    * - 32
-     - Lane base ``psi(b) + m * u(b)``, the ramp correction and the V&V
-       phase. Aid block sum ``A(b)``.
+     - Lane base ``psi(b) + m * u(b) - (m*(m+1)/2) * delta * 2^(F-8-kp_shift)``
+       plus the V&V phase and the table rounding, at full width, then kept
+       to 24 fraction bits. Aid block sum ``A(b)``.
    * - 33
      - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
        aid history.
-   * - 35
-     - Lane phase ``w_m`` and its table values.
+   * - 34
+     - Lane phase: the base plus ``pre_m * 2^(24-kp_shift)`` gives ``w_m``
+       and its table values.
 
-With l = 1 the integral sum of block b therefore enters the phase of block
-b + 2 and the frequency, lane phases and proportional sums of block b + 1,
-whose loop cycle can be the next cycle. With l = 2 it enters one block later.
-The aid measured on block b reaches block b + 5, the earliest block whose loop
-input is chosen after ``a(b)`` is written with at most one idle between valid
-blocks.
+The loop cycle of block b starts from ``psi(b)``, the stored ``f(b-1)``, the
+registered ``a(b-5)`` and the pair of ``D(b-1)``, or of ``D(b-2)`` with
+l = 2. The pair of ``D(b-1)`` was registered by the loop cycle of block
+b - 1, which can be the cycle before. The cycle forms:
+
+- The compares, the counts and the weighted constant tree, and the reduction
+  of every operand of ``D(b)`` (step 6) to a carry-save pair of 79 bits,
+  which is registered. No carry-propagate add acts on ``D(b)``.
+- ``fc`` from bits 78 down to F+13 of ``f(b-1)``.
+- The two halves of ``j(b)``, each shifted left by ``31 - ki_shift``
+  modulo 2^79.
+
+The block frequency ``u(b)`` then enters four sums in this cycle, always as
+the four operands ``fc``, both halves of ``j(b)`` and
+``a(b-5) * 2^(F-24)``:
+
+1. the start-phase sum ``psi(b+1)`` of step 7, one carry-save tree with the
+   counts and one carry-propagate add into the ``psi`` register,
+2. the frequency update ``f(b)`` of step 1, one carry-propagate add,
+3. the lane ramp ``m * u(b)`` of every lane m: each lane group reduces the
+   four operands to a pair, and each lane sums one shifted copy of that pair
+   per set bit of m in a carry-save tree, registered as a pair,
+4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
+   from the four operands and the stored ``f(b-2)``, with one carry-propagate
+   add.
+
+An integral sum ``D(b)`` with l = 1 therefore first moves the lane phases of
+block b + 1 (through ``m * u(b+1)``, lane 0 not at all), then the start phase
+of block b + 2 and the lane sums of block b + 2 through ``delta(b+2)``.
+With l = 2 every step is one block later. The aid measured on block b
+reaches block b + 5, the earliest block whose loop input is chosen after
+``a(b)`` is written with at most one idle between valid blocks.
 
 Output rotation
 ---------------
@@ -610,7 +837,7 @@ the sign of wanted minus actual.
 Status
 ------
 
-``stat_o.freq[p]`` is ``(f >> 24) mod 2^16`` (the integer part, signed) of
+``stat_o.freq[p]`` is ``(f >> F) mod 2^16`` (the integer part, signed) of
 polarization p, taken from the latest valid block that has passed the loop
 cycle, including the last block before a restart or a DPLL clear. It is zero
 after reset. ``stat_o.lock[p]`` is the lock bit of the frequency aid.
@@ -683,8 +910,9 @@ final frequency at P = 32, Kp = 2^-5, Ki = 2^-7 and 10 dB SNR was:
      - 0.0011
      - 0.0209
 
-With the aid at its reset settings (``aid_shift`` 3, ``aid_thresh`` 1049,
-about 0.001 cycles per symbol, ``aid_count`` 16) every offset of +/-0.1,
+With the aid and its gate at their reset settings (``aid_shift`` 3,
+``aid_thresh`` 1049, about 0.001 cycles per symbol, ``aid_count`` 16, and the
+reopen settings of the build) every offset of +/-0.1,
 +/-0.05 (one sign), -0.02 and 0.005 cycles per symbol was captured over two
 seeds. The table gives the largest final frequency error and the latest block
 in which the gate switched off. Ki of the large build is given as the
@@ -722,18 +950,15 @@ At the SNR of BER 1e-3 (QPSK at 11.4 dB, 16QAM at 19.4 dB) the gate made no
 change after its first switch-off in 3000 blocks at offsets 0, 0.002, 0.01,
 -0.02 and -0.05 with two seeds, and every final frequency was within 0.0002
 cycles per symbol, in every row above except 16QAM at P = 96. There one run
-with ``ki_shift`` 8 and three with ``ki_shift`` 10 switched on and off again
-during the pull-in (up to 6 changes), and the worst final error was 0.0029
-and 0.0030 cycles per symbol, a quarter turn per block.
+with ``ki_shift`` 8 and five with ``ki_shift`` 10 changed state two to four
+times after the first switch-off, and the worst final error was 0.0029 and
+0.0024 cycles per symbol, about a quarter turn per block (see Known limits).
 
 Below that SNR the gate can open again after lock. At offset 0 over 3750
 blocks (seeds 1 and 2 at 9.5, 10.0 and 10.5 dB) it changed state after its
-first switch-off in two of six runs at P = 32 and Kp = 2^-4 (once at
-10.5 dB), in two of six at Kp = 2^-5 with either Ki (none at 10.5 dB) and in
-one of six at P = 96 (at 9.5 dB). The same run with a gate threshold of 2098
-in the small build had none of these, but its 16QAM pull-in at 19.4 dB
-changed state up to four times and settled up to 0.0093 cycles per symbol
-off the offset, so the reset threshold stays at 1049.
+first switch-off in one of six runs at P = 32 and Kp = 2^-4 (two changes at
+10.0 dB), in none at Kp = 2^-5 with either Ki, and in one of six at P = 96
+with either ``ki_shift`` (at 9.5 dB).
 
 Only the block mean reproduces the reference response (about 200 MHz and
 0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
@@ -788,10 +1013,24 @@ Known limits
 - Without the aid the loop pulls in up to about 0.03 cycles per symbol at
   P = 32, Kp = 2^-5 and Ki = 2^-7 in the floating-point model. The per-lane
   sum of the reference paper gets no further at these settings.
-- A gate threshold above the residual that the proportional path can hold
-  (about Kp/8 cycles per symbol) can leave the loop slipping with the gate
-  off, because the slipping loop reads below twice the threshold. The reset
-  thresholds lie below that bound.
+- A reopen threshold above the residual that the loop can hold leaves a
+  loop that slips on a smaller step with the gate off until pilot lock is
+  lost. The reset reopen thresholds lie below the measured reach.
+- At P = 96 the 16QAM detector reads a residual of about a quarter turn per
+  block (-0.0017/T to -0.0027/T) at about a fifth of its size, so the gate
+  can close on it during a pull-in at 19.4 dB (``make cpr-gate``). The reopen
+  rule opens it again after about 570 blocks at k = 8, and the loop then
+  locks on the offset.
+- For the same reason a 16QAM step beyond the reach (19.4 dB,
+  ``make cpr-step``) ended off the step in 4 or 5 of 12 runs per build at any
+  k. Either the gate stayed closed on a slipping loop or the aid locked on a
+  quarter turn per block. Only the pilot-loss re-arm can catch these, and the
+  unit runs have no pilots, so it was not measured there.
+- At P = 32 and the stated gains (Kp = 2^-4, Ki = 2^-7) with the jitter of
+  the jitter target at 13.33 dB (``make cpr-jitter``) the gate reopened 2 to
+  34 times per run at k = 8, 9 and 10, because that loop slips under the
+  jitter. That loop reaches BER 1e-3 at the same SNR with and without the
+  aid (13.33 and 13.34 dB).
 - The input must not resume after two idle cycles in a row (valid, idle, idle,
   valid), because the lookahead of the first block would then miss the next
   one. An assertion checks it. A stream that stops is allowed.
