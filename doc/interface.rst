@@ -163,12 +163,14 @@ in bypass. Software brings the link up with these writes, in this order:
    then ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can
    be left out.
 #. ``PILOT_CTRL.SPACING`` when the link's pilot spacing is not 64.
-#. For 16QAM only, three registers:
+#. For 16QAM only, three registers, and a fourth in the small build:
 
    - ``MODE`` 1,
    - ``EQ_CONV`` 0x00001000 (``CONV_COUNT`` 0 with ``CONV_THRESH`` at its
      reset value 4096),
-   - ``FOE_CTRL`` 0x00050601 (``EN`` 1, ``WIN_LOG2`` 6, ``AVG_SHIFT`` 5).
+   - ``FOE_CTRL`` 0x00050601 (``EN`` 1, ``WIN_LOG2`` 6, ``AVG_SHIFT`` 5),
+   - in the small build, ``CPR_REOPEN`` 0x04090200 (``REOPEN_THRESH`` 512,
+     the other fields at their reset values).
 
 #. ``CTRL`` 0x3 (``COMMIT`` with ``SWAP``), or 0x1 when no coefficient set was
    loaded.
@@ -189,6 +191,13 @@ We keep the 16QAM values for these reasons:
   below that of the saddle.
 - The fourth-power offset estimate is noisier on 16QAM than on QPSK, so it
   takes the longer window and the slower average.
+- The 16QAM phase detector reads a residual frequency near a quarter turn
+  per block at a fraction of its size, so a false carrier lock can keep the
+  slow average of the aid gate below the QPSK reopen threshold of 2048. At
+  P = 32 a false lock of the BER setting (19 and 20 dB, seed 1) then held
+  until the end of the run, and at 512 the gate reopened and the loop locked
+  at the offset (``make sim-top_ber``). After a true 16QAM lock at 19.4 dB the
+  slow average peaked at 96 (``make cpr-gate``).
 - Shorter blind phases (128 X-only and joint CMA updates and 64 RDE updates)
   leave seed 5 of the BER scenario with an unusable equalizer, as the
   findings of ``doc/test_plan.rst`` show.

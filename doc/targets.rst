@@ -452,8 +452,10 @@ cycle 1,013 with +0.0016/T left and drifts to +0.0033/T with the gate
 closed, while its slow average stays between 0 and 1,400. X never finds pilot
 lock, so no pilot lock falls and nothing re-arms the aid, and the test fails.
 With ``reopen_thresh`` 512 the run reopens, relocks and passes, and with 1024
-it does not. 512 lies only 1.5 times above the QPSK slow-average peak, so we
-keep 2048 and list the case.
+it does not. 512 lies only 1.5 times above the QPSK slow-average peak, so the
+reset value stays 2048, and the small build's 16QAM bring-up writes 512
+(Bring-up in ``doc/interface.rst``). That is 5.3 times the 16QAM peak of 96,
+and the BER setting's 16QAM runs use it.
 
 ``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
 jitter at 50 and 100 MHz for the stated settings on 60,000 symbols a point.

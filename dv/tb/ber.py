@@ -57,6 +57,11 @@ def channel_config(s):
 
 
 # REGISTER BLOCK OUTPUTS
+# The 16QAM detector reads a residual near a quarter turn per block at a fraction of its size, so the
+# small build's 16QAM bring-up lowers the reopen threshold (interface specification, Bring-up).
+QAM16_REOPEN_THRESH = 512
+
+
 def unit_fields(s, mod):
     """Register reset values of every unit field, with the test's CD set, CMA lengths, format and pilot spacing.
 
@@ -86,6 +91,8 @@ def unit_fields(s, mod):
     }
     if mod != 0:
         fields["eq"]["conv_count"] = 0
+        if small:
+            fields["cpr"]["reopen_thresh"] = QAM16_REOPEN_THRESH
     return fields
 
 

@@ -61,6 +61,8 @@ def bring_up_fields(p, mod, spacing=64):
         fields["mod"] = MOD_16QAM
         fields["eq"]["conv_count"] = 0
         fields["foe"].update(win_log2=6, avg_shift=5)
+        if p == 32:
+            fields["cpr"]["reopen_thresh"] = ber.QAM16_REOPEN_THRESH
     return fields
 
 
