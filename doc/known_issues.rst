@@ -9,8 +9,8 @@ Failing tests
 -------------
 
 - ``test_cpr_targets.test_jitter_stated`` (``make sim-cpr_targets``, P = 32).
-  At the stated DPLL settings the loop needs 14.04 dB at 50 MHz of frequency
-  jitter, a penalty of 4.04 dB against the 0.3 dB limit, and does not reach
+  At the stated DPLL settings the loop needs 13.29 dB at 50 MHz of frequency
+  jitter, a penalty of 3.29 dB against the 0.3 dB limit, and does not reach
   BER 1e-3 at 100 MHz. The block-recursion pole at -1 described below is the
   cause. Figures are in ``doc/targets.rst``.
 - ``test_tlock.test_relock_odd_parity`` at P = 96 (``make sim-tlock96``).
@@ -36,38 +36,40 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
-- ``make startup-16qam96`` (long, chain model, 16QAM at 30 dB from the
-  bring-up writes, aid at its reset values). Seed 3 of 5 finds pilot lock only
-  at cycle 4,238 and loses it once, so it is not usable in the 5,000-cycle
-  run. The other four are usable, and all five were at the placeholder aid
-  settings. The RTL runs of these seeds at P = 96 were not made.
-- ``make startup-ber-qpsk`` and ``make startup-ber-16qam`` (long, chain
-  model). From reset at the SNR of BER 1e-3, with the CPR aid at its reset
-  values, seed 3 of QPSK (11.4 dB) locks only at cycle 3,016 of 4,000 and
-  loses lock twice, and seed 4 of 16QAM (19.4 dB) never locks. With the
-  carrier recovery model as it was before the frequency aid, and nothing else
-  changed, every seed of both holds lock and pilot lock is found two to three
-  times earlier, so the carrier recovery is the loop that fails first.
+- ``make startup-ber-qpsk`` (long, chain model). Seed 3 of 5 finds pilot
+  lock only at clock 3,885 of 4,000. Its timing acquisition times out at clock
+  1,193, and the restarted blind phases reach DD-LMS only at clock 3,691. The
+  carrier recovery is not the cause, and the floating-point receiver does not
+  acquire this seed within 4,000 clocks either (``dv/tb/twin_start.py``).
+- ``make startup-ber-16qam`` (long, chain model). With the reset reopen
+  threshold, seeds 1, 3 and 5 of 5 were not usable. On seeds 1 and 5 the
+  carrier aid of Y never switches off, although the Y equalizer output has a
+  modulus SNR of about 20 dB, and the frequency moves by up to 8e-3 cycles per
+  symbol. On the recorded input of seed 1 the floating-point DPLL with the
+  same aid settings locks at block 1,747, and the bit-true loop locks with
+  the aid disabled, so the bit-true aided loop does not follow its float
+  model there. On seed 3 the Y gate closed on a false lock at +5e-3 to
+  +6.7e-3 cycles per symbol and stayed closed until clock 3,702. With
+  ``aid_en`` 0 all three seeds lock by clock 1,860, and the floating-point
+  receiver acquires all three. The small build's 16QAM bring-up now lowers
+  the reopen threshold to 512 (``doc/interface.rst``), which the run uses.
 - ``test_top_offset96.test_top_offset_positive_large``
-  (``make sim-top_offset96``). At +0.1/T with the estimator off the large
-  build captures the offset (``SNAP_CPR`` within 0.0001/T, both carrier lock
-  bits set, pilot lock held), but one symbol of the 19,200 compared on X is
-  wrong at 16 dB. The -0.1/T run and both P = 32 runs have none. One error
-  per run is too few to tell a rare phase excursion of the loop from a fault.
-- ``test_top_noise_start.test_top_noise_start``
-  (``make sim-top_noise_start``). After 1,500 clocks of noise alone the
-  chain locks by itself 1,056 cycles after the far end appears at +0.1/T,
-  through the timing acquisition time-out, and ``STATUS.LOS`` stays low.
-  One symbol of the 19,200 compared on X is then wrong, as in the
-  large-build offset run. Without the time-out (``TL_ACQ.TIMEOUT`` 0) the
-  timing loop finishes its acquisition on the noise and never locks.
-- Mutants M31, M37, M38 and M40 survive (``make mutants``). M31, M38 and M40
-  each change the reset value of a register that is reloaded before it is
-  read, so no test can see it, and the equivalence check ran out of its
-  budget on each. M37 leaves the lock detector's midpoint sum at all ones
-  after a restart, and ``test_tlock.test_restart_in_silence`` does not catch
-  it. None of the four is proved (``doc/mutants.rst``). They are listed as
-  ``mutant:`` entries.
+  (``make sim-top_offset96``) and ``test_top_noise_start.test_top_noise_start``
+  (``make sim-top_noise_start``). One symbol of the 19,200 compared on X is
+  wrong in each run, at 16 dB and +0.1/T. Both runs were replayed on the chain
+  model bit for bit (``make sim-top_offset_record96``,
+  ``make sim-top_noise_record``), and ``make cpr-event`` traces every loop
+  around the wrong symbols. No loop moves there. The aid gate stays closed,
+  the integral frequency holds 0.1000/T within 0.00004/T, and no quarter
+  turn, pilot rotation, restart or DPLL clear changes. The CPR input symbol
+  itself lies 44 to 55 degrees from the sent point, and the floating-point
+  receiver on the same channel also gets the large-build symbol wrong. In the
+  compared window, shortly after DD-LMS starts, the chain's decision SNR is
+  13.3 to 14.0 dB (14.7 to 15.0 dB in the floating-point receiver), and its
+  error tail beyond 4.5 standard deviations is several times the Gaussian
+  one. The error is channel noise, which the tests' expectation of no error
+  does not allow for. No unit rule is broken. Over 375,000 symbols per
+  polarization after settling (P = 96) no error was seen at +/-0.1/T.
 
 Targets and conflicts
 ---------------------
@@ -77,39 +79,51 @@ Targets and conflicts
   proportional block recursion is e(b+1) = -e(b), a pole at -1 that the weak
   integral path barely damps. No change inside the required structure
   (block-start phase plus Kp times one prefix sum, closed in one clock) moves
-  that pole. With the frequency aid the 0.1/T capture target is met, but the
+  that pole. With the frequency aid the 0.1/T capture target is met
+  (-0.125/T to +0.1/T at 10.51 to 10.72 dB, ``make cpr-capture``), but the
   jitter target is not. Measured on the bit-true model (``make cpr-jitter``),
-  the penalty against the serial loop is 0.86 dB at Aj = 0 and 3.86 dB at
-  50 MHz against the 0.3 dB limit, and BER 1e-3 is not reached from 75 MHz
-  on. At Kp = 2^-5 it is 0.54 to 0.76 dB up to 75 MHz and 2.39 dB at
+  the penalty against the serial loop is 0.54, 0.48 and 3.25 dB at Aj = 0, 25
+  and 50 MHz against the 0.3 dB limit, and BER 1e-3 is not reached from
+  75 MHz on. With the aid disabled the figures agree within 0.06 dB. At
+  Kp = 2^-5 the penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at
   100 MHz. The reset value of ``CPR_CTRL.KP_SHIFT`` is 5 in the small build
-  for this reason.
-- The frequency aid at its reset settings costs sensitivity at lock. Without
-  an offset or jitter the loop needs 10.85 dB at Kp = 2^-4, 10.56 dB at
-  Kp = 2^-5 and 10.95 dB in the large build (``make cpr-capture``), against
-  10.58, 9.89 and 9.84 dB measured before the aid. Near its BER 1e-3 point
-  the gate can switch on again after lock, and the aid then slips the loop
-  while it is on. The float model shows the same from 9.5 to 10.5 dB
-  (``make dpll-float``), and at 11.4 dB no change was seen.
-  ``make cpr-aid`` compares the reset settings with the aid disabled and with
-  twice the threshold.
+  for this reason. Under the jitter at the stated gains the loop slips, and
+  the aid gate reopens 2 to 14 times in 10^6 symbols (``make cpr-gate``),
+  because the slow average then reads above the loop's reach.
+- The frequency aid costs a little sensitivity in two jitter points, 0.07 dB
+  at Kp = 2^-5 and 25 MHz and 0.14 dB in the large build at Aj = 0
+  (``make cpr-jitter``). Both come from acquisitions near 9.5 dB, where the
+  gate closes late or the pull-in leaves a quadrant slip in the measured
+  window, not from the reopen rule. After a true lock at the SNR of BER 1e-3
+  the gate did not reopen in 10^6 symbols in either format or build
+  (``make cpr-gate``).
+- The 16QAM phase detector reads a residual of about a quarter turn per
+  block at a fraction of its size (about a fifth at P = 96). The aid gate can
+  therefore close on a 16QAM false lock, and the slow average of the reopen
+  rule stays low. In the large build one such lock lasted 9,743 blocks after a
+  re-arm (``make cpr-gate``), and 16QAM steps beyond the plain loop's reach
+  end off the step in 3 to 5 of 12 runs per build (``make cpr-step``, no
+  pilots, so the pilot-loss re-arm does not act there). The small build's
+  16QAM bring-up lowers the reopen threshold to 512 for this reason.
+- The plain loop's pull-in reach is 0.00275/T in the small build and
+  0.0008/T in the large build (``make cpr-reach``). The close threshold
+  ``CPR_AID.THRESH`` 1049 (about 0.001/T) lies above the large build's reach.
 - The serial reference loop at Kp = 0.12, Ki = 0.001 reaches BER 1e-3 at
   about 10.0 dB up to +/-0.075/T, but at +/-0.1/T it pulls in more slowly
   than the sweep's 20,000-symbol acquisition, so the jitter penalty is
   measured against a reference that itself misses the capture target.
 - Large build at the small build's bandwidth (Kp = 2^-6, ``ki_shift`` 8):
-  capture of +/-0.1/T but not +/-0.125/T, a jitter penalty of 0.95 dB at
-  Aj = 0, 0.62 dB at 50 MHz and 2.26 dB at 75 MHz, and no BER 1e-3 at
-  100 MHz.
+  capture of +/-0.1/T at 9.78 to 9.99 dB, a jitter penalty of -0.02, -0.06,
+  0.18 and 2.36 dB at Aj = 0, 25, 50 and 75 MHz, and no BER 1e-3 at
+  100 MHz (``make cpr-capture``, ``make cpr-jitter``).
 
 - 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
-  model) succeeds on seeds 2, 3 and 4 and fails on seeds 1 and 5, so the
-  target of every seed acquiring is missed. On seed 1 timing locks at clock
-  509 and the equalizer reaches DD-LMS at clock 3,430, but the pilot searches
-  never hold lock. The decision SNR of the last 300 pilot-unit blocks is
-  17.4 dB on X and 11.5 dB on Y, so the Y output does not settle. All five
-  seeds acquire at 21.0 dB, and no SNR between was run. QPSK acquires on all
-  five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
+  model, run before the 16QAM bring-up lowered the reopen threshold) succeeds on seeds 1, 4 and 5 and fails on X of seeds 2 and 3, where
+  the X aid does not settle, so the target of every seed acquiring is missed.
+  On seed 3 the X gate first closes at the right frequency and reopens 330
+  clocks later. All five acquire at 21.0 dB, and no SNR between was run. The
+  floating-point receiver acquires seed 2 and fails on X of seed 3. QPSK
+  acquires on all five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
 - ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
   within the 0.5 dB target. From reset at 10.5 dB, which is about the
   chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
@@ -121,24 +135,33 @@ Timing closure
 Slow-corner synthesis of each unit alone (figures and targets in
 ``doc/timing.rst``) meets 3.125 ns in the report slack in every unit but one.
 
-- svl_cpr misses by 215 ps at P = 32 as a whole unit (``make synth-unit
-  UNIT=svl_cpr P=32``), against -65 ps before the frequency aid. The integral
-  sum of the loop cycle (-215 ps), the lane products of the frequency (-154
-  and -126 ps) and the integral step into the ramp frequency copies (-115 ps)
-  miss. The loop alone misses by 158 ps at P = 96 (``make synth-unit
-  UNIT=svl_cpr_loop P=96``). The whole unit at P = 96 with the aid was
-  stopped by the system for lack of memory and has no figure. Two rewrites were tried (``doc/timing.rst``). Synthesis builds the
-  same long adds as ripple chains in some runs and as fast adders in others,
-  which makes small rewrites unreliable. The proportional loop keeps its
-  single cycle.
+- svl_cpr meets the clock at P = 32 only when synthesis aims at a period of
+  2,750 ps: the report at 3,125 ps then gives +152 ps for the whole unit
+  (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). Aimed at the
+  clock itself, synthesis leaves adds with its own estimated spare time as
+  long ripple chains, and the report misses by 317 ps, on a carry chain of
+  about 50 full adders from the frequency into the phase register
+  (``make synth-unit UNIT=svl_cpr P=32``). Two RTL rewrites of the loop were
+  tried at the plain target (-78 to -164 ps for the loop alone). The
+  bottom-up ``make synth`` has no per-row synthesis period, so it rebuilds
+  svl_cpr for the plain clock. The routed DPLL of one polarization meets
+  timing at WC and BC (``doc/layout.rst``).
+- svl_cpr at P = 96 has not been synthesized as one unit, because the run
+  ran out of memory. Its DPLL gives +90 ps and the unit with V&V, DPLL and
+  rotation as black boxes +399 ps, both aimed at 2,750 ps
+  (``make synth-part P=96 RUN=svl_cpr.dpll SYNTH_PERIOD=2750`` and
+  ``RUN=svl_cpr``). ``svl_cpr_vv`` and ``svl_cpr_rotate`` were not run again
+  on the new loop at P = 96.
 - The whole design has not been synthesized as one run. Every unit plus the
-  top glue (``make synth-glue``) adds up to about 7.5 million cells and 74
-  macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) has
-  not been run to the end, and svl_cd and svl_cpr are incomplete. The
-  filter and gradient products of svl_eq miss by 438 and 291 ps and its tap update by 61 ps,
-  and the coefficient product of svl_cd misses by 397 ps as a sub-module
-  alone, from a port that is a register inside the unit
-  (``doc/timing.rst``).
+  top glue (``make synth-glue``) adds up to about 8.0 million cells and 74
+  macros at P = 32. At P = 96 the bottom-up build
+  (``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``) runs to the end and every row
+  meets the clock by the report slack, with 18,975,030 cells and 208 macros,
+  but svl_cpr is not in it because its rows run in their own build. svl_eq
+  at P = 96 is judged by its sub-module runs and the unit with them boxed,
+  since the whole unit would need about 30 GB. The tightest rows are
+  svl_demap (+26 ps, and +2 ps at P = 32) and the equalizer's filter lane
+  group (+29 ps) (``doc/timing.rst``).
 - Only some units are laid out (``make pnr``), and the synthesized netlist of
   the whole design has not been simulated. At P = 32 ``svl_cpr_loop``,
   ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
@@ -167,9 +190,10 @@ Design limits
   pull-in (``make dpll-float``, reset aid settings). The middle-ring lanes
   make the lane differences ambiguous at that residual. QPSK and the small
   build were not seen to do this.
-- The CPR frequency limit stops the frequency at the first value at or
-  beyond +/-1/(8T), which can exceed the limit by one integral step plus one
-  aid increment (at most 1/8 of the limit at ``AID_SHIFT`` 3).
+- The CPR frequency enters every update clamped to +/-1/(8T), decided from
+  the stored value's own top bits. It can pass the limit by one integral
+  step plus one aid increment, and the next update then starts from the
+  limit.
 - Changing l between epochs uses one integral sum twice or skips one.
 - 16QAM with the estimator off captures +/-0.08/T
   (``make sim-top_offset_qam_search``, run with the earlier no-lock clear of
@@ -284,6 +308,14 @@ Verification gaps
   assignments is barely measured by line coverage, and toggle and expression
   coverage are not measured. Arms that end in a ``return`` are excluded because
   Verilator 5.052 never counts them.
+- No top-level test applies a carrier step beyond the plain loop's reach
+  after lock and recovers it through the pilot-loss re-arm. The re-arm is
+  tested in the CPR unit (``make sim-cpr_gate``), and the chain model's
+  re-arm timing has not been compared with the RTL, because no top-level run
+  loses pilot lock while the gate is closed.
+- The mutant proofs of M31 and M38 hold at P = 32, the smallest size their
+  modules accept, and M40 at P = 4. The M40 proof takes 266 s of CPU time in
+  ``make mutants-equiv``.
 - Row M10 mutates a continuation line of a multi-line assertion, from a draw
   made before such lines were skipped. It stays in the table, as rows are only
   ever added.
