@@ -22,13 +22,13 @@ UNIT ?= svl_top
 P ?= 32
 
 # $(1): top, $(2): parameters, $(3): output folder, $(4): black boxes if not the macros alone,
-# $(5): constraints if not those of a unit
+# $(5): constraints if not those of a unit, $(6): build period when SYNTH_PERIOD is empty
 define synth_run
 	@mkdir -p $(3)
 	$(GATESYN) tools/synth.tcl top $(1) param "$(2)" filelist $(FILELIST) sdc $(or $(5),$(SYNTH_SDC)) \
 	  out $(3) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
 	  macros "$(SYNTH_MACROS)" blackbox "$(or $(4),$(SYNTH_BLACKBOX))" \
-	  period "$(SYNTH_PERIOD)" \
+	  period "$(or $(SYNTH_PERIOD),$(6))" \
 	  > $(3)/synth.log 2>&1 || (tail -40 $(3)/synth.log; exit 1)
 	@cat $(3)/summary.txt
 endef
@@ -46,11 +46,12 @@ synth-glue:
 
 # One row of syn/hierarchy.tsv: RUN names the row, for the build P. A sub-module
 # (a run named unit.part) takes the constraints of a block between registers.
+# A row's own build period (seventh field) applies unless SYNTH_PERIOD is given.
 SYNTH_PLAN = syn/hierarchy.tsv
 plan_field = $(shell awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)" {print $$$(1)}' $(SYNTH_PLAN))
 synth-part:
 	@test -n "$(call plan_field,3)" || (echo "synth-part: no row $(RUN) for P=$(P) in $(SYNTH_PLAN)"; exit 2)
-	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)),$(if $(findstring .,$(RUN)),$(SYNTH_PART_SDC)))
+	$(call synth_run,$(call plan_field,3),$(call plan_field,4),$(BUILD)/synth/P$(P)/$(RUN),$(SYNTH_MACROS) $(filter-out -,$(call plan_field,6)),$(if $(findstring .,$(RUN)),$(SYNTH_PART_SDC)),$(filter-out -,$(call plan_field,7)))
 	@awk -F'\t' '$$1 == "$(P)" && $$2 == "$(RUN)"' $(SYNTH_PLAN) > $(BUILD)/synth/P$(P)/$(RUN)/row.tsv
 
 # The whole design, bottom-up: every row of the plan that changed since its run, or
