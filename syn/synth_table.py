@@ -13,9 +13,11 @@ def plan_rows(plan, build):
     for line in Path(plan).read_text().splitlines():
         if not line or line.startswith("#"):
             continue
-        size, run, module, params, count, boxes = line.split("\t")
+        fields = line.split("\t")
+        size, run, module, params, count, boxes = fields[:6]
+        period = fields[6] if len(fields) > 6 and fields[6] != "-" else None
         if size == str(build):
-            yield dict(run=run, module=module, params=params, count=int(count))
+            yield dict(run=run, module=module, params=params, count=int(count), period=period)
 
 
 def summary(folder):
@@ -90,6 +92,10 @@ def main():
         report, estimate, path = unit_worst if unit_worst else (None, None, "no timed path")
         print(f"{unit:<11} {form:<14} {sums['cells']:>10,} {sums['registers']:>9,} {sums['macros']:>6} "
               f"{sums['area']:>11,.1f} {report:>8.1f} {estimate if estimate is not None else 0:>8.1f}  {path}")
+    periods = sorted({(row["run"].split(".")[0], row["period"]) for rows in units.values() for row in rows
+                      if row["period"]})
+    for unit, period in periods:
+        print(f"{unit} built for {period} ps, timed at the clock")
     if args.elsewhere:
         print(f"the total leaves out: {' '.join(args.elsewhere)}")
     label = "partial" if missing else "total"
