@@ -360,7 +360,8 @@ the shared machine. One polarization's ``svl_cpr_dpll`` (loop, prefix, aid
 and ramp) ran whole with the constraints of a sub-module, whose ports stand
 for the pipeline registers of the tags, and the unit ran with its V&V, DPLL
 and rotation as black boxes. ``svl_cpr_vv`` and ``svl_cpr_rotate`` were not
-run at P = 96 on this source.
+run at P = 96 on this source. The bottom-up build has since run all four rows
+of the unit on a later source (see Whole design at P = 96).
 
 One polarization's ``svl_cpr_dpll`` at P = 32 was laid out from the netlist
 of the table (``make pnr-unit UNIT=svl_cpr_dpll P=32 SYNTH_PERIOD=2750``) with
@@ -390,6 +391,13 @@ change. The glue depends on every source. ``SYNTH_ELSEWHERE`` names units that
 are synthesized in another build: their rows are skipped, and the table lists
 them without adding them to the total.
 
+A row can name its own build period in a seventh field of the plan, which
+``make synth`` passes to synthesis as ``SYNTH_PERIOD`` does. The rows of
+``svl_cpr`` at P = 96 are built for 2,750 ps, because built for the clock
+synthesis leaves long ripple chains in that unit, which its own report then
+times late (see Carrier recovery with the integral pair). The clock and the
+constraints are unchanged, so every report still times against 3,125 ps.
+
 .. list-table::
    :header-rows: 1
 
@@ -404,15 +412,19 @@ them without adding them to the total.
        ``svl_eq_grad`` (two), ``svl_eq_stat``, and the unit with those boxed
    * - ``svl_cpr``
      - ``svl_cpr_vv``, ``svl_cpr_dpll`` and ``svl_cpr_rotate`` (two each), and
-       the unit with those boxed
+       the unit with those boxed, all built for 2,750 ps
    * - every other unit and the glue
      - whole
 
-All rows below were run with ``make synth P=96 SYNTH_ELSEWHERE=svl_cpr`` on
-``807081d``, and the rows of ``svl_demap`` and the glue on ``e1f9d79``.
-``svl_cpr`` was being changed in another build at the time, so its rows were
-not run on this source and the total leaves it out. Its last figures at
-P = 96 are in Carrier recovery at P = 96. Area is the cell area in square
+The rows of ``svl_cpr``, ``svl_regs`` and the glue were run on ``689db18``
+with ``make synth P=96``. Every other row was run with
+``make synth P=96 SYNTH_ELSEWHERE=svl_cpr`` on ``807081d``, and ``svl_demap``
+on ``e1f9d79``. We did not run those rows again, because their sources differ
+from ``689db18`` only in ``rtl/svl_pkg.sv``, where the configuration of the
+carrier recovery gained the fields of the aid's reopen gate, and only
+``svl_cpr``, ``svl_regs`` and ``svl_top`` read that type. Note that
+``make synth`` runs a row again whenever the shared sources are newer than its
+run, so in a new build folder every row runs again. Area is the cell area in square
 micrometres.
 
 .. list-table:: Units at P = 96
@@ -483,13 +495,13 @@ micrometres.
      - ``u_phase_pipe.g_regs.stage_q[21]`` to ``u_rot.trig_q[991]``
      - ``make synth-part P=96 RUN=svl_foe``
    * - ``svl_cpr``
-     - run elsewhere
-     -
-     -
-     -
-     -
-     - not in the total, see Carrier recovery at P = 96
-     -
+     - 3,090,619 (668,294)
+     - 0
+     - 491,198
+     - +132 ps
+     - +23 ps
+     - ``square_q[1821]`` to ``fourth_prod_q[5681]`` (in ``svl_cpr.vv``)
+     - ``make synth P=96``
    * - ``svl_pilot``
      - 239,623 (63,736)
      - 0
@@ -507,12 +519,12 @@ micrometres.
      - ``g_noise[1].u_noise.shift_c_q[3]`` to ``g_noise[1].u_noise.noise_q[30]``
      - ``make synth-part P=96 RUN=svl_demap``
    * - ``svl_regs``
-     - 4,153 (1,086)
+     - 4,355 (1,150)
      - 0
-     - 694
-     - +979 ps
-     - +885 ps
-     - ``paddr_i[5]`` to ``prdata_o[0]``
+     - 730
+     - +779 ps
+     - +696 ps
+     - ``paddr_i[11]`` to ``prdata_o[0]``
      - ``make synth-part P=96 RUN=svl_regs``
    * - ``svl_mon``
      - 3,381 (1,068)
@@ -530,19 +542,21 @@ micrometres.
      - +1 ps
      - ``u_reset_sync.sync_q[0]`` to ``u_reset_sync.sync_q[1]``
      - ``make synth-part P=96 RUN=glue``
-   * - total without ``svl_cpr``
-     - 18,975,030 (2,584,879)
+   * - total
+     - 22,065,851 (3,253,237)
      - 208
-     - 2,856,186
+     - 3,347,420
      - +26 ps
      -
      -
-     - ``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``
+     - ``make synth P=96``
 
-Without ``svl_cpr`` the large build adds up to 18,975,030 cells
-(2,584,879 registers), 208 register file macros and 2,856,186 square
-micrometres. Every row meets the clock by the report slack. The tightest are
-``svl_demap`` (+26 ps) and the equalizer's filter lane group (+29 ps).
+The large build adds up to 22,065,851 cells (3,253,237 registers), 208
+register file macros and 3,347,420 square micrometres. Every row meets the
+clock by the report slack. The tightest are ``svl_demap`` (+26 ps) and the
+equalizer's filter lane group (+29 ps). The carrier recovery adds 3,090,619
+cells, and its tightest row is the V&V (+132 ps). ``svl_regs`` grew by the
+reopen register of the aid (4,153 cells before).
 
 ``svl_fe``, ``svl_interp``, ``svl_foe`` and ``svl_pilot`` give the same
 cell counts and slacks as their earlier runs in this document. ``svl_cd`` is
@@ -654,6 +668,53 @@ meet it with wide margins.
      - ``u_adapt.shift_q[0]`` to ``u_adapt.step_q[1439]``
      - 1014 MB
      - ``make synth-part P=96 RUN=svl_eq``
+   * - ``svl_cpr.vv``
+     - 2
+     - 605,914 (129,066)
+     - 97,873
+     - +132 ps
+     - +23 ps
+     - ``square_q[1821]`` to ``fourth_prod_q[5681]``
+     - 2759 MB
+     - ``make synth-part P=96 RUN=svl_cpr.vv``
+   * - ``svl_cpr.dpll``
+     - 2
+     - 322,389 (54,734)
+     - 47,180
+     - +138 ps
+     - +26 ps
+     - ``u_loop.align_q[501]`` to ``u_loop.psi_q[69]``
+     - 1705 MB
+     - ``make synth-part P=96 RUN=svl_cpr.dpll``
+   * - ``svl_cpr.rotate``
+     - 2
+     - 360,126 (76,720)
+     - 56,810
+     - +528 ps
+     - +9 ps
+     - ``trig_i[2326]`` to ``rot_prod_q[8657]``
+     - 1905 MB
+     - ``make synth-part P=96 RUN=svl_cpr.rotate``
+   * - ``svl_cpr``
+     - 1
+     - 513,761 (147,254)
+     - 87,471
+     - +399 ps
+     - +144 ps
+     - ``g_pol[0].g_polar[82].u_polar.stage_q[273]`` to ``g_pol[0].g_polar[82].u_polar.stage_q[307]``
+     - 2635 MB
+     - ``make synth-part P=96 RUN=svl_cpr``
+
+The four rows of ``svl_cpr`` are built for 2,750 ps, so their estimate slack
+is taken at that period and is not comparable with the report slack. Every
+row meets the clock by the report. The DPLL's worst path is the aligned
+integral step into the next block-start phase, as at P = 32, with 138 ps to
+spare against 90 ps on ``fb1c673`` before the changes to the aid's gate. The
+V&V is limited by the fourth power of the symbols, and the rotation by a path
+from its table input, whose port stands for the register of the lane phase
+stage. The unit with these boxed gives the same figures as on ``fb1c673``,
+because ``svl_cpr.sv`` has not changed since. Its worst path lies in the
+CORDIC that takes the angle of one lane's symbol.
 
 Equalizer at P = 96
 -------------------
@@ -1090,15 +1151,15 @@ The following were not run, so no figure here stands for them.
 - The whole design as one run, at either build. ``svl_eq`` and ``svl_cd``
   alone took 13 to 20 minutes and about 7 to 10 GB at P = 32, so the
   machine's shared 24 GB hold neither build whole. ``make synth`` builds
-  them bottom-up instead, and at P = 96 it ran to the end for every unit but
-  ``svl_cpr`` (see Whole design at P = 96). The small build has not been run
-  bottom-up, so its table above still comes from the unit runs.
-- ``svl_cpr`` in the bottom-up build at P = 96 on the source of that table.
+  them bottom-up instead, and at P = 96 every row has run (see Whole design
+  at P = 96). The small build has not been run bottom-up, so its table above
+  still comes from the unit runs. Its ``svl_cpr`` row names no build period,
+  so ``make synth P=32`` would build that unit for the clock, where it missed
+  by 317 ps.
 - ``svl_cpr_loop`` alone on ``3cf90e2``.
-- ``svl_cpr`` as a whole unit at P = 96. On ``fb1c673`` its DPLL ran whole
-  and the unit ran with the V&V, DPLL and rotation as black boxes, while
-  ``svl_cpr_vv`` and ``svl_cpr_rotate`` did not run on that source. The
-  unit's row in the P = 96 table belongs to ``3cf90e2``, before the aid.
+- ``svl_cpr`` as a whole unit at P = 96, which ran out of memory on the
+  shared machine. Its P = 96 figures are those of the bottom-up build, with
+  the V&V, DPLL and rotation run alone and the unit with them boxed.
 - ``svl_foe`` at P = 32 after the two changes above. Its row in the small
   build's table is from before them.
 - Hold timing and the fast corner in synthesis, which times setup only.
