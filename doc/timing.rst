@@ -1153,9 +1153,8 @@ The following were not run, so no figure here stands for them.
   machine's shared 24 GB hold neither build whole. ``make synth`` builds
   them bottom-up instead, and at P = 96 every row has run (see Whole design
   at P = 96). The small build has not been run bottom-up, so its table above
-  still comes from the unit runs. Its ``svl_cpr`` row names no build period,
-  so ``make synth P=32`` would build that unit for the clock, where it missed
-  by 317 ps.
+  still comes from the unit runs. Its ``svl_cpr`` row is built for 2,750 ps
+  like the unit run that met the clock.
 - ``svl_cpr_loop`` alone on ``3cf90e2``.
 - ``svl_cpr`` as a whole unit at P = 96, which ran out of memory on the
   shared machine. Its P = 96 figures are those of the bottom-up build, with
