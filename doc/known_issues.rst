@@ -41,18 +41,20 @@ Failing tests
   1,193, and the restarted blind phases reach DD-LMS only at clock 3,691. The
   carrier recovery is not the cause, and the floating-point receiver does not
   acquire this seed within 4,000 clocks either (``dv/tb/twin_start.py``).
-- ``make startup-ber-16qam`` (long, chain model). With the reset reopen
-  threshold, seeds 1, 3 and 5 of 5 were not usable. On seeds 1 and 5 the
+- ``make startup-ber-16qam`` (long, chain model). Seeds 1, 2 and 5 of 5 are
+  not usable, and their carrier loops never lock. With the reset reopen
+  threshold of 2048 seeds 1, 3 and 5 failed instead. On seeds 1 and 5 the
   carrier aid of Y never switches off, although the Y equalizer output has a
-  modulus SNR of about 20 dB, and the frequency moves by up to 8e-3 cycles per
-  symbol. On the recorded input of seed 1 the floating-point DPLL with the
-  same aid settings locks at block 1,747, and the bit-true loop locks with
-  the aid disabled, so the bit-true aided loop does not follow its float
-  model there. On seed 3 the Y gate closed on a false lock at +5e-3 to
-  +6.7e-3 cycles per symbol and stayed closed until clock 3,702. With
-  ``aid_en`` 0 all three seeds lock by clock 1,860, and the floating-point
-  receiver acquires all three. The small build's 16QAM bring-up now lowers
-  the reopen threshold to 512 (``doc/interface.rst``), which the run uses.
+  modulus SNR of about 20 dB, and the frequency moves by up to 8e-3 cycles
+  per symbol. On the recorded input of seed 1 the floating-point DPLL with
+  the same aid settings locks at block 1,747, and the bit-true loop locks
+  with the aid disabled, so the bit-true aided loop does not follow its float
+  model there. The floating-point receiver acquires every seed. With the aid
+  disabled in the 16QAM bring-up every seed of this run and of
+  ``make acq-sweep-16qam`` acquires at 19.4 dB, but the 16QAM run of
+  ``test_top_ber`` then loses lock at 20 dB and ``make startup-16qam96``
+  fails on all five seeds (its plain loop's reach of 0.0008/T lies below the
+  estimator's residual), so the bring-up keeps the aid.
 - ``test_top_offset96.test_top_offset_positive_large``
   (``make sim-top_offset96``) and ``test_top_noise_start.test_top_noise_start``
   (``make sim-top_noise_start``). One symbol of the 19,200 compared on X is
@@ -118,10 +120,10 @@ Targets and conflicts
   100 MHz (``make cpr-capture``, ``make cpr-jitter``).
 
 - 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
-  model, run before the 16QAM bring-up lowered the reopen threshold) succeeds on seeds 1, 4 and 5 and fails on X of seeds 2 and 3, where
+  model) succeeds on seeds 1, 4 and 5 and fails on X of seeds 2 and 3, where
   the X aid does not settle, so the target of every seed acquiring is missed.
-  On seed 3 the X gate first closes at the right frequency and reopens 330
-  clocks later. All five acquire at 21.0 dB, and no SNR between was run. The
+  In a run at the reset reopen threshold the X gate of seed 3 first closed at
+  the right frequency and reopened 330 clocks later. All five acquire at 21.0 dB, and no SNR between was run. The
   floating-point receiver acquires seed 2 and fails on X of seed 3. QPSK
   acquires on all five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
 - ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
