@@ -30,6 +30,7 @@ class ChannelConfig:
     fjit_freq: float = 0.0  # its rate, cycles per symbol
     phase0: float = 0.0
     phase_steps: tuple = ()  # (symbol time, radians) carrier phase jumps
+    freq_steps: tuple = ()  # (symbol time, cycles per symbol) carrier frequency steps, phase continuous
     ppm: float = 300.0  # far-end symbol rate below P times the clock
     tjit_amp: float = 0.0  # sinusoidal timing jitter amplitude in symbols
     tjit_freq: float = 0.0  # its rate, cycles per symbol
@@ -263,6 +264,8 @@ def carrier_phase(tau, cfg, rng):
         phase += cfg.fjit_amp / cfg.fjit_freq * np.sin(2 * np.pi * cfg.fjit_freq * tau)
     for when, jump in cfg.phase_steps:
         phase += np.where(tau >= when, jump, 0.0)
+    for when, step in cfg.freq_steps:
+        phase += 2 * np.pi * step * np.maximum(tau - when, 0.0)
     if cfg.linewidth_t or cfg.pn_bursts:
         step = np.diff(tau, prepend=tau[0])
         linewidth = np.full(len(tau), float(cfg.linewidth_t))
