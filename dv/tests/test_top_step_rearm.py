@@ -5,7 +5,7 @@ import numpy as np
 import cocotb
 
 from chan import channel
-from tb import regs
+from tb import check, regs
 from tb.top_env import LAT_DEMAP
 from tb.scenario import TopSettings, bring_up, channel_config, measure_latency, top_p
 from tb.slip import LaneStream, Sent, beat_origin, decode, first_pilot
@@ -40,6 +40,8 @@ CHECK_CYCLES = 600
 LOCK_WAIT = 2000  # cycles from the link lock to carrier lock before the step
 CPR_LOCK = (regs.CPR_LOCK_X, regs.CPR_LOCK_Y)
 IRQ_CLEAR = 0x1F
+ERR_LIMIT = 0x3F << 16
+REOPEN_COUNT = 64
 
 
 def frequencies(snap):
@@ -107,16 +109,21 @@ def pilot_falls(env, beats, start):
     return result
 
 
-@cocotb.test()
-async def test_top_step_beyond_reach(dut):
-    """QPSK locked at 0.001/T, then a carrier frequency step of 1.25 times the reach: carrier lock falls by
-    the reopen rule or the pilot-loss re-arm, the loop relocks on the new offset within the bound, and from
-    the first pilot after relock the data, flags and latency are right."""
+def tolerant_pilots(limit):
+    async def setup(env, chan_out):
+        await estimator_off(env, chan_out)
+        await env.write(regs.PILOT_CTRL, (await env.read(regs.PILOT_CTRL) & ~ERR_LIMIT) | limit << 16)
+    return setup
+
+
+async def step_run(dut, setup):
+    """Lock, step, relock and compare; returns the cycles of the step, of carrier lock seen low and of the
+    first beat without pilot lock."""
     log = dut._log
     p = top_p(dut)
     s = TopSettings(freq_offset=OFFSET, blocks=7000, lock_limit=3000)
     cfg = channel_config(p, s)
-    env, chan_out, epochs, _ = await bring_up(dut, s, log, chan_cfg=cfg, setup=estimator_off)
+    env, chan_out, epochs, _ = await bring_up(dut, s, log, chan_cfg=cfg, setup=setup)
     irq = IrqProbe(env)
 
     # LOCK BEFORE THE STEP
@@ -200,6 +207,7 @@ async def test_top_step_beyond_reach(dut):
         await env.clocks(32)
     window = env.collect()[pilot_first:pilot_first + CHECK_CYCLES]
     hard, flags, lock = decode(env, window, 2)
+    llr = check.decode_llr([b.tdata for b in window], p).reshape(-1, 2, 4)[:, :, :2]
     first_symbol = origin + pilot_first * p
     index = first_symbol + np.arange(len(window) * p)
     assert (lock == 3).all(), f"pilot lock bit low in {int((lock != 3).sum())} beats of the compared window"
@@ -211,7 +219,9 @@ async def test_top_step_beyond_reach(dut):
         bad_flags = index[keep][flags[keep, pol] != sent.pilot[index[keep]]]
         log.info("polarization %d: %d symbols from stream index %d, %d wrong, %d wrong flags", pol, keep.sum(),
                  index[keep][0], wrong.size, bad_flags.size)
-        assert not wrong.size, f"polarization {pol}: {wrong.size} wrong symbols after relock, first at {wrong[:4]}"
+        assert not wrong.size, (f"polarization {pol}: {wrong.size} wrong symbols after relock, first at stream "
+                                f"index {wrong[:4]}, {wrong[0] - index[keep][0]} symbols after the first pilot, "
+                                f"LLRs {llr[wrong[:4] - first_symbol, pol].tolist()}")
         assert not bad_flags.size, f"polarization {pol}: pilot flags wrong at {bad_flags[:4]}"
 
     # LOCK HELD AND LATENCY UNCHANGED
@@ -225,3 +235,27 @@ async def test_top_step_beyond_reach(dut):
     assert all(abs(f - OFFSET - STEP) <= FREQ_TOLERANCE for f in freq), \
         f"frequency {freq} after relock, offset {OFFSET + STEP:.6f}"
     await measure_latency(env, epochs, log)
+    return step_cycle, fell, pilot_fell
+
+
+@cocotb.test()
+async def test_top_step_beyond_reach(dut):
+    """QPSK locked at 0.001/T, then a carrier frequency step of 1.25 times the reach: carrier lock falls by
+    the reopen rule or the pilot-loss re-arm, the loop relocks on the new offset within the bound, and from
+    the first pilot after relock the data, flags and latency are right."""
+    await step_run(dut, estimator_off)
+
+
+@cocotb.test()
+async def test_top_step_reopen(dut):
+    """The same step with the pilot search tolerating 63 errors per window, so that the reopen rule has to
+    take carrier lock down: not before REOPEN_COUNT blocks of the new residual, and ahead of any pilot loss."""
+    step_cycle, fell, pilot_fell = await step_run(dut, tolerant_pilots(63))
+    earliest = step_cycle + CPR_AHEAD + REOPEN_COUNT
+    for pol in range(2):
+        dut._log.info("polarization %d: carrier lock seen low %d cycles after the step, pilot lock low from %s", pol,
+                      fell[pol] - step_cycle, pilot_fell[pol])
+        assert fell[pol] >= earliest, f"polarization {pol}: carrier lock low at cycle {fell[pol]}, before the " \
+            f"reopen count could run out at cycle {earliest}"
+        assert pilot_fell[pol] is None or pilot_fell[pol] + PILOT_TO_CPR[0] >= fell[pol], \
+            f"polarization {pol}: pilot lock fell at cycle {pilot_fell[pol]}, before the reopen at {fell[pol]}"
