@@ -116,9 +116,8 @@ def tolerant_pilots(limit):
     return setup
 
 
-async def step_run(dut, setup):
-    """Lock, step, relock and compare; returns the cycles of the step, of carrier lock seen low and of the
-    first beat without pilot lock."""
+async def step_run(dut, setup, reopen=False):
+    """Lock, step, relock and compare. With `reopen` carrier lock must fall by the reopen rule alone."""
     log = dut._log
     p = top_p(dut)
     s = TopSettings(freq_offset=OFFSET, blocks=7000, lock_limit=3000)
@@ -200,6 +199,18 @@ async def step_run(dut, setup):
         if not IRQ_AFTER_BEAT[0] <= lag <= IRQ_AFTER_BEAT[1]:
             problems.append(f"irq_o rose {lag} cycles after the first beat without pilot lock, expected "
                             f"{IRQ_AFTER_BEAT[0]} to {IRQ_AFTER_BEAT[1]}")
+
+    # The reopen rule needs REOPEN_COUNT high blocks of the new residual, and no pilot loss may come first
+    if reopen:
+        earliest = step_cycle + CPR_AHEAD + REOPEN_COUNT
+        for pol in range(2):
+            log.info("polarization %d: carrier lock seen low %d cycles after the step", pol, fell[pol] - step_cycle)
+            if fell[pol] < earliest:
+                problems.append(f"polarization {pol}: carrier lock low at cycle {fell[pol]}, before the reopen "
+                                f"count could run out at cycle {earliest}")
+            if pilot_fell[pol] is not None and pilot_fell[pol] + PILOT_TO_CPR[0] < fell[pol]:
+                problems.append(f"polarization {pol}: pilot lock fell at cycle {pilot_fell[pol]}, before the "
+                                f"reopen at {fell[pol]}")
     assert not problems, "; ".join(problems)
 
     # DATA FROM THE FIRST PILOT AFTER RELOCK
@@ -219,10 +230,12 @@ async def step_run(dut, setup):
         bad_flags = index[keep][flags[keep, pol] != sent.pilot[index[keep]]]
         log.info("polarization %d: %d symbols from stream index %d, %d wrong, %d wrong flags", pol, keep.sum(),
                  index[keep][0], wrong.size, bad_flags.size)
-        assert not wrong.size, (f"polarization {pol}: {wrong.size} wrong symbols after relock, first at stream "
-                                f"index {wrong[:4]}, {wrong[0] - index[keep][0]} symbols after the first pilot, "
-                                f"LLRs {llr[wrong[:4] - first_symbol, pol].tolist()}")
-        assert not bad_flags.size, f"polarization {pol}: pilot flags wrong at {bad_flags[:4]}"
+        if wrong.size:
+            problems.append(f"polarization {pol}: {wrong.size} wrong symbols after relock, first at stream index "
+                            f"{wrong[:4]}, {wrong[0] - index[keep][0]} symbols after the first pilot, LLRs "
+                            f"{llr[wrong[:4] - first_symbol, pol].tolist()}")
+        if bad_flags.size:
+            problems.append(f"polarization {pol}: pilot flags wrong at {bad_flags[:4]}")
 
     # LOCK HELD AND LATENCY UNCHANGED
     end = await lock_snapshot(env)
@@ -235,7 +248,7 @@ async def step_run(dut, setup):
     assert all(abs(f - OFFSET - STEP) <= FREQ_TOLERANCE for f in freq), \
         f"frequency {freq} after relock, offset {OFFSET + STEP:.6f}"
     await measure_latency(env, epochs, log)
-    return step_cycle, fell, pilot_fell
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
@@ -248,14 +261,6 @@ async def test_top_step_beyond_reach(dut):
 
 @cocotb.test()
 async def test_top_step_reopen(dut):
-    """The same step with the pilot search tolerating 63 errors per window, so that the reopen rule has to
-    take carrier lock down: not before REOPEN_COUNT blocks of the new residual, and ahead of any pilot loss."""
-    step_cycle, fell, pilot_fell = await step_run(dut, tolerant_pilots(63))
-    earliest = step_cycle + CPR_AHEAD + REOPEN_COUNT
-    for pol in range(2):
-        dut._log.info("polarization %d: carrier lock seen low %d cycles after the step, pilot lock low from %s", pol,
-                      fell[pol] - step_cycle, pilot_fell[pol])
-        assert fell[pol] >= earliest, f"polarization {pol}: carrier lock low at cycle {fell[pol]}, before the " \
-            f"reopen count could run out at cycle {earliest}"
-        assert pilot_fell[pol] is None or pilot_fell[pol] + PILOT_TO_CPR[0] >= fell[pol], \
-            f"polarization {pol}: pilot lock fell at cycle {pilot_fell[pol]}, before the reopen at {fell[pol]}"
+    """The same step with the pilot search tolerating 63 errors per window, so that the reopen rule alone
+    takes carrier lock down, and the same checks after relock."""
+    await step_run(dut, tolerant_pilots(63), reopen=True)
