@@ -3,10 +3,12 @@ import dataclasses
 import numpy as np
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 from chan import channel
 from tb import check, regs
-from tb.top_env import LAT_DEMAP
+from tb.top_env import CLOCK_PS, LAT_DEMAP
 from tb.scenario import TopSettings, bring_up, channel_config, measure_latency, top_p
 from tb.slip import LaneStream, Sent, beat_origin, decode, first_pilot
 from test_top_frontend import IrqProbe
@@ -86,7 +88,7 @@ async def watch_relock(env, step_cycle, log):
                          f"{deadline - step_cycle} cycles allowed from the step at the ADC")
 
 
-async def wait_pilot_lock(env, relock_beat, limit):
+async def wait_pilot_lock(env, base, relock_beat, limit):
     """First beat from `relock_beat` on of a pilot lock run that has held for 64 cycles."""
     since = env.cycle
     while env.cycle < since + limit + 64:
@@ -95,16 +97,25 @@ async def wait_pilot_lock(env, relock_beat, limit):
         lock = np.array([(b.tuser >> (2 * env.p + 2)) & 3 for b in beats])
         low = np.flatnonzero(lock != 3)
         first = max(int(low[-1]) + 1 if low.size else 0, relock_beat)
-        if first < len(beats) and env.cycle - beats[first].cycle >= 64:
+        if first < len(beats) and env.cycle - (beats[first].cycle - base) >= 64:
             return first
     raise AssertionError(f"pilot lock not held within {limit} cycles of carrier lock")
 
 
-def pilot_falls(env, beats, start):
+async def beat_base(env):
+    """Beats carry the simulation time of their cycle, which runs on from earlier tests, and env.cycle
+    restarts with each test. Returns the beat cycle of env.cycle 0."""
+    await ReadOnly()
+    base = round(get_sim_time("ps") / CLOCK_PS) - env.cycle
+    await RisingEdge(env.dut.clk_i)
+    return base
+
+
+def pilot_falls(env, base, beats, start):
     """Cycle of the first beat from `start` on whose pilot lock bit is low, per output polarization."""
     result = []
     for pol in range(2):
-        low = [b.cycle for b in beats[start:] if not (b.tuser >> (2 * env.p + 2 + pol)) & 1]
+        low = [b.cycle - base for b in beats[start:] if not (b.tuser >> (2 * env.p + 2 + pol)) & 1]
         result.append(low[0] if low else None)
     return result
 
@@ -124,6 +135,7 @@ async def step_run(dut, setup, reopen=False):
     cfg = channel_config(p, s)
     env, chan_out, epochs, _ = await bring_up(dut, s, log, chan_cfg=cfg, setup=setup)
     irq = IrqProbe(env)
+    base = await beat_base(env)
 
     # LOCK BEFORE THE STEP
     await wait_cpr_lock(env, LOCK_WAIT)
@@ -157,16 +169,16 @@ async def step_run(dut, setup, reopen=False):
     # LOCK LOST AND FOUND AGAIN
     fell, back = await watch_relock(env, step_cycle, log)
     out_cycle = max(back) + 37 - 33 + regs.lat_pilot(p) + LAT_DEMAP
-    while not env.collect() or env.collect()[-1].cycle < out_cycle:
+    while not env.collect() or env.collect()[-1].cycle - base < out_cycle:
         await env.clocks(8)
-    relock_beat = next(k for k, b in enumerate(env.collect()) if b.cycle >= out_cycle)
-    pilot_first = await wait_pilot_lock(env, relock_beat, PILOT_RELOCK_CYCLES)
-    pilot_cycle = env.collect()[pilot_first].cycle
+    relock_beat = next(k for k, b in enumerate(env.collect()) if b.cycle - base >= out_cycle)
+    pilot_first = await wait_pilot_lock(env, base, relock_beat, PILOT_RELOCK_CYCLES)
+    pilot_cycle = env.collect()[pilot_first].cycle - base
     assert pilot_cycle - out_cycle <= PILOT_RELOCK_CYCLES, \
         f"pilot lock held only from cycle {pilot_cycle}, {pilot_cycle - out_cycle} cycles after carrier lock"
     after = await lock_snapshot(env)
     beats = env.collect()
-    pilot_fell = pilot_falls(env, beats, start)
+    pilot_fell = pilot_falls(env, base, beats, start)
     irq_rise = [c for c in irq.rises if c > step_cycle]
     irq_status = await env.read(regs.IRQ_STATUS)
     log.info("pilot lock low from beat cycle %s, held again from cycle %d, irq_o rises %s, carrier-lock losses "
