@@ -281,8 +281,12 @@ known issues.
        1.05, 1.25 and 2 times the reach after lock reopen the gate and the
        loop relocks, bit-true model); ``test_step_beyond_reach_reopens`` and
        ``test_pilot_loss_rearm`` in ``make sim-cpr_gate`` and
-       ``make sim-cpr_gate96``. A top-level run of the same step with the
-       pilot-loss re-arm has not been written.
+       ``make sim-cpr_gate96``; at the top ``make sim-top_step`` (P = 32,
+       QPSK, 16 dB, a step of 1.25 times the reach after lock):
+       ``test_top_step_beyond_reach`` relocks through the pilot-loss re-arm
+       with the data right from the first pilot after relock, and
+       ``test_top_step_reopen`` (``ERR_LIMIT`` 63) relocks through the reopen
+       rule but has one wrong symbol after relock (known issues).
    * - R24
      - The lane ramp of block b+2 is formed a stage later from the registered
        frequency, so it turns with F(b) while its start phase already holds

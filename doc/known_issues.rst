@@ -55,6 +55,17 @@ Failing tests
   ``test_top_ber`` then loses lock at 20 dB and ``make startup-16qam96``
   fails on all five seeds (its plain loop's reach of 0.0008/T lies below the
   estimator's residual), so the bring-up keeps the aid.
+- ``test_top_step_rearm.test_top_step_reopen`` (``make sim-top_step``).
+  After a carrier step of 1.25 times the plain loop's reach at P = 32 and
+  16 dB, with ``PILOT_CTRL.ERR_LIMIT`` 63 so that pilot lock holds, the reopen
+  rule drops carrier lock 536 and 546 cycles after the step and the loop
+  relocks on the step 30 to 40 cycles later. One decision of the 19,181
+  compared per polarization from the first pilot after relock is then wrong
+  (LLRs -1 and 22), in a run one cycle shifted on the other polarization. The
+  cause was not traced. It may be the loop still settling after the relock
+  or the lone noise errors of the next entry. The same step with the default
+  error limit relocks through the pilot-loss re-arm with no wrong symbol
+  (``test_top_step_beyond_reach``).
 - ``test_top_offset96.test_top_offset_positive_large``
   (``make sim-top_offset96``) and ``test_top_noise_start.test_top_noise_start``
   (``make sim-top_noise_start``). One symbol of the 19,200 compared on X is
@@ -310,11 +321,8 @@ Verification gaps
   assignments is barely measured by line coverage, and toggle and expression
   coverage are not measured. Arms that end in a ``return`` are excluded because
   Verilator 5.052 never counts them.
-- No top-level test applies a carrier step beyond the plain loop's reach
-  after lock and recovers it through the pilot-loss re-arm. The re-arm is
-  tested in the CPR unit (``make sim-cpr_gate``), and the chain model's
-  re-arm timing has not been compared with the RTL, because no top-level run
-  loses pilot lock while the gate is closed.
+- The top-level step test runs at P = 32, QPSK and one seed only. The chain
+  model's re-arm timing has not been compared with the RTL.
 - The mutant proofs of M31 and M38 hold at P = 32, the smallest size their
   modules accept, and M40 at P = 4. The M40 proof takes 266 s of CPU time in
   ``make mutants-equiv``.

@@ -62,25 +62,23 @@ make ci
 
 which runs `lint` (Verilator and slang on both builds), `elab` (the synthesis
 tool's elaboration check on both builds), `test` (every cocotb test on the
-simulator of record, and on Verilator but for the large-build top tests, whose
-Verilator runs are `make test-verilator96`), `formal`, the coverage report and
-the mutants. `.ci/run` installs the Python packages of
+simulator of record, and the coverage set `COV_TESTS` on Verilator as well),
+`formal`, the coverage report and the mutants. `make test-verilator` runs
+every test on Verilator. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
-`tools/README.rst`. On an 8-core machine, shared with other jobs for its
-first 15 minutes, `.ci/run` took 2,254 s from a clean clone, with 445 test
-results passed and 7 known failures. Its processes used 15,817 s of CPU time,
-so a 2-core machine would need over two hours. That run was not made, and CI
-must be cut down before it runs on such a machine (known issues).
+`tools/README.rst`. CI_TIME_TEXT
 
 Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
-`make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make ber-sweep`,
+`make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make cpr-reach`,
+`make cpr-gate`, `make cpr-step`, `make cpr-event`, `make ber-sweep`,
 `make ber-sweep-16qam`, `make acq-sweep`, `make acq-sweep-16qam`,
 `make startup-16qam`, `make startup-16qam96`, `make startup-ber`,
 `make monitor-accuracy`, `make pn-burst-pick`, `make sim-top_acq_seeds`,
 `make sim-top_qam_seeds`, `make sim-top_offset_qam_search`, `make float-chain`,
-`make sim-eq45_sweep`, `make sim-eq96_seeds`, `make sim-top_qam96` and
-`make sim-top_qam_bittrue96`. The CI set holds reduced versions of the timing,
+`make sim-eq45_sweep`, `make sim-eq96_seeds`, `make sim-top_qam96`,
+`make sim-top_qam_bittrue96`, `make sim-top_offset_record96` and
+`make sim-top_noise_record`. The CI set holds reduced versions of the timing,
 DPLL and BER measurements (`timing_targets`, `timing_targets96`,
 `cpr_targets`, `top_ber`), which fail on a missed target, and a shorter
 large-build 16QAM run (`top_qam96_short`). Synthesis (`make synth`,
@@ -104,9 +102,9 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR | +0.05 dB (twin 19.00 dB, chain 19.05 dB) | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
 | acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
-| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB) | every seed | `acq-sweep-16qam` |
+| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB), run before the 16QAM bring-up lowered the reopen threshold | every seed | `acq-sweep-16qam` |
 | the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
-| 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32); chain model at the aid's reset values 4 of 5 seeds usable at P = 96 | every seed | `sim-top_qam_seeds` (long), `startup-16qam96` |
+| 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32, run before the two-rule aid gate); chain model 5 of 5 seeds usable at P = 96 | every seed | `sim-top_qam_seeds` (long), `startup-16qam96` |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
 | ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
@@ -116,29 +114,33 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
 | CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-cd_sqnr96` |
 | frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-foe` |
-| DPLL capture with the frequency aid, Kp = 2^-4, Ki = 2^-7, L = 32, estimator and V&V off (bit-true model) | -0.125/T to +0.1/T at 10.85 to 11.34 dB | 0.1/T | `cpr-capture` |
-| DPLL capture at Kp = 2^-5 / large build | +/-0.125/T / +/-0.1/T | | `cpr-capture` |
-| DPLL jitter penalty against the serial model, fj = 1 MHz, Aj 0 / 50 MHz | 0.86 / 3.86 dB, BER 1e-3 not reached from 75 MHz | 0.3 dB | `cpr-jitter` |
-| DPLL jitter penalty at Kp = 2^-5 (the small build's reset) | 0.54 to 0.76 dB up to 75 MHz, 2.39 dB at 100 MHz | | `cpr-jitter` |
-| DPLL jitter penalty, large build at the small build's bandwidth | 0.95 dB at Aj 0, 0.62 dB at 50 MHz, 2.26 dB at 75 MHz | | `cpr-jitter` |
-| carrier lock changes after lock at 11.4 dB (aid gate) | none in 120,000 symbols, both builds | none | `sim-cpr_aid`, `sim-cpr_aid96` |
-| chain at +/-0.1/T, estimator and V&V off, QPSK, 16 dB | data equal, pilot and carrier lock held, latency equal to LATENCY (P = 32); P = 96 equal at -0.1/T, one wrong symbol in 19,200 at +0.1/T | 0.1/T | `sim-top_offset`, `sim-top_offset96` |
+| DPLL capture with the frequency aid, Kp = 2^-4, Ki = 2^-7, L = 32, estimator and V&V off (bit-true model) | -0.125/T to +0.1/T at 10.51 to 10.72 dB | 0.1/T | `cpr-capture` |
+| DPLL capture at Kp = 2^-5 / large build | +/-0.125/T (+0.125/T at 15.75 dB) / +/-0.1/T | | `cpr-capture` |
+| DPLL jitter penalty against the serial model, fj = 1 MHz, Aj 0 / 25 / 50 MHz | 0.54 / 0.48 / 3.25 dB, BER 1e-3 not reached from 75 MHz | 0.3 dB | `cpr-jitter` |
+| DPLL jitter penalty at Kp = 2^-5 (the small build's reset) | -0.11 to 0.41 dB up to 75 MHz, 2.41 dB at 100 MHz | | `cpr-jitter` |
+| DPLL jitter penalty, large build at the small build's bandwidth | -0.02 dB at Aj 0, 0.18 dB at 50 MHz, 2.36 dB at 75 MHz | | `cpr-jitter` |
+| plain loop's pull-in reach, aid disabled after lock | 0.00275/T (small), 0.0008/T (large) | | `cpr-reach` |
+| aid gate reopens after a true lock at the SNR of BER 1e-3, QPSK and 16QAM, from +/-0.1/T, after a restart and after a re-arm | none in 10^6 symbols, both builds | none | `cpr-gate` |
+| carrier step beyond the plain loop's reach after lock, QPSK | gate reopens and the loop ends on the step in 24 of 24 runs per build | relock | `cpr-step` |
+| chain at +/-0.1/T, estimator and V&V off, QPSK, 16 dB | data equal, pilot and carrier lock held, latency equal to LATENCY (P = 32); P = 96 equal at -0.1/T, one wrong symbol in 19,200 at +0.1/T, traced to channel noise | 0.1/T | `sim-top_offset`, `sim-top_offset96`, `cpr-event` |
 | chain, 16QAM, largest offset captured with the estimator off | +/-0.08/T (+0.1/T also, -0.1/T not) | report | `sim-top_offset_qam`, `sim-top_offset_qam_search` (long) |
-| noise alone above the LOS threshold, then the far end at +0.1/T | locks on its own 1,056 cycles after the far end appears; one wrong symbol in 19,200 after lock | correct data | `sim-top_noise_start` |
+| noise alone above the LOS threshold, then the far end at +0.1/T | locks on its own 1,056 cycles after the far end appears; one wrong symbol in 19,200 after lock, traced to channel noise | correct data | `sim-top_noise_start`, `cpr-event` |
 | start at -3 dB that clears to 16 dB, no register write | timing, EQ, CPR and pilot lock on their own, data equal, bit-exact with the chain model | | `sim-top_acq_noisy` |
 | Wiener phase-noise burst, QPSK and 16QAM | one slip counted, wrong decisions only from the burst to the next pilot, pilot lock held | one pilot period | `sim-top_pn_burst`, `sim-top_pn_burst96` |
 
 The DPLL misses at the stated settings follow from the block-recursion pole at
--1 of P*Kp = 2. Near its own BER 1e-3 point the aid's gate can open again after
-lock, which costs sensitivity (see the known issues).
+-1 of P*Kp = 2. The aid's gate closes on a block average and reopens only on a
+slow average above a threshold below the plain loop's reach, so after a true
+lock the small-signal figures are those of the plain loop (see the known
+issues for the 16QAM false locks).
 
 Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, all tests but the large-build top tests | 99.3% of lines and 98.6% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, coverage set `COV_TESTS` | COV_TEXT; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
-| 30 deliberate RTL faults | 22 killed, 2 proved equivalent, 2 waived, 4 survive (known issues) | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
+| 30 deliberate RTL faults | 23 killed, 5 proved equivalent (three by a miter in SymbiYosys), 2 waived, none survive | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
 (`make synth-unit`, and `make synth P=96` for the large build bottom-up).
