@@ -1,0 +1,58 @@
+// Timing loop from an unknown start: NCO controls and status known once reset is released.
+module svl_tloop_reset_tb;
+  import svl_pkg::*;
+
+  parameter int P = 32;
+  localparam int EP = 2 * P;
+  localparam int CYCLES = 64;
+
+  int unknown_cycles = 0;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  logic [NCO_FRAC_W-1:0] nco_delta;
+  logic nco_load;
+  logic [NCO_FRAC_W:0] nco_phase;
+  stat_tl_t stat;
+
+  always #1.5625 clk = ~clk;
+
+  svl_tloop u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .restart_i       (1'b0),
+      .cfg_i           ('0),
+      .cd_x_i          ('0),
+      .cd_y_i          ('0),
+      .cd_side_i       ('0),
+      .eb_x_i          ('0),
+      .eb_y_i          ('0),
+      .eb_side_i       ('0),
+      .eb_parity_i     (1'b0),
+      .centroid_i      ('0),
+      .centroid_valid_i(1'b0),
+      .nco_delta_o     (nco_delta),
+      .nco_load_o      (nco_load),
+      .nco_phase_o     (nco_phase),
+      .stat_o          (stat)
+  );
+
+  // The reset pin powers up unknown and falls before the first clock edge.
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (CYCLES) begin
+      @(negedge clk);
+      if ($isunknown({nco_delta, nco_load, nco_phase, stat})) begin
+        unknown_cycles++;
+        $error("unknown control output at %0t", $time);
+      end
+    end
+    if (unknown_cycles == 0)
+      $display("svl_tloop: control outputs known for %0d cycles after reset", CYCLES);
+    $finish;
+  end
+
+endmodule
