@@ -1,0 +1,126 @@
+# A check runs in its own folder of this build. The netlist, its synthesis
+# stages and the parameters of the reference can come from elsewhere, for
+# example from another build folder's layout of a sub-module.
+NETLIST_DIR ?= $(PNR_DIR)
+NETLIST_ROUTED ?= $(PNR_RESULTS)/6_final.v
+NETLIST_STAGES ?= $(PNR_DIR)/synth/stages
+NETLIST_PARAMS ?= $(or $(PNR_PARAMS),P=$(P))
+NETLIST_NAME = $(notdir $(NETLIST_DIR))
+
+.PHONY: pnr-ref pnr-equiv pnr-equiv-fault netlist-inputs
+
+# EQUIVALENCE
+PNR_LIBS = $(SYNTH_LIBS)
+
+pnr-ref:
+	@mkdir -p $(NETLIST_DIR)/ref
+	$(GATESYN) ref --top $(UNIT) $(addprefix -G ,$(NETLIST_PARAMS)) $(addprefix --lib ,$(PNR_LIBS)) \
+	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --ignore-assertions \
+	  --findings $(NETLIST_DIR)/ref/findings.txt -o $(NETLIST_DIR)/ref/ref.v -f $(FILELIST) \
+	  > $(NETLIST_DIR)/ref/ref.log 2>&1 || (tail -40 $(NETLIST_DIR)/ref/ref.log; exit 1)
+
+# One-way check from every power-up state of the netlist, registers matched
+# freely, the synthesis stages as hints and the macros compared at their pins.
+define pnr_equiv_job
+input_paths:
+  - ['ref/ref.v', 'ref/ref.v.boxes']
+  - ['$(NETLIST_CANDIDATE)', 'ref/ref.v.boxes']
+verilog_design1_top: '$(UNIT)'
+verilog_design2_top: '$(UNIT)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(PNR_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['hints']
+budget_wall_s: $(PNR_EQUIV_WALL)
+budget_rss_gb: $(PNR_EQUIV_RSS)
+threads: $(PNR_EQUIV_THREADS)
+report_json: '$(NETLIST_REPORT)'
+endef
+export pnr_equiv_job
+space := $(subst ,, )
+comma := ,
+PNR_EQUIV_WALL ?= 1800
+# The check stops by itself at this size, so it ends with no answer rather than
+# being killed while the machine is shared.
+PNR_EQUIV_RSS ?= 10
+PNR_EQUIV_THREADS ?= 2
+
+# eqcheck refuses inputs in its working folder and paths through links, so the
+# netlist and the stages are copied one folder below it.
+netlist-inputs:
+	@mkdir -p $(NETLIST_DIR)/routed
+	cp $(NETLIST_ROUTED) $(NETLIST_DIR)/routed/netlist.v
+	rm -rf $(NETLIST_DIR)/hints
+	cp -r $(NETLIST_STAGES) $(NETLIST_DIR)/hints
+
+pnr-equiv: NETLIST_CANDIDATE = routed/netlist.v
+pnr-equiv: NETLIST_REPORT = equiv.json
+pnr-equiv: pnr-ref netlist-inputs
+	printf '%s\n' "$$pnr_equiv_job" > $(NETLIST_DIR)/equiv.yaml
+	cd $(NETLIST_DIR) && $(EQCHECK) --config equiv.yaml > equiv.log 2>&1; \
+	  status=$$?; tail -5 equiv.log; echo "equivalence $(NETLIST_NAME): exit $$status"; exit $$status
+
+# PLANTED FAULT
+# The first AND2 cell of a copy of the routed netlist becomes an OR2. The target
+# passes only when the check finds the copy different (exit 1).
+pnr-equiv-fault: NETLIST_CANDIDATE = fault/netlist.v
+pnr-equiv-fault: NETLIST_REPORT = fault.json
+pnr-equiv-fault: pnr-ref netlist-inputs
+	@mkdir -p $(NETLIST_DIR)/fault
+	awk '!done && /^ *AND2x2_ASAP7_75t_R /{sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1; print > "/dev/stderr"} \
+	  {print} END {exit !done}' $(NETLIST_DIR)/routed/netlist.v > $(NETLIST_DIR)/fault/netlist.v
+	printf '%s\n' "$$pnr_equiv_job" > $(NETLIST_DIR)/fault.yaml
+	cd $(NETLIST_DIR) && $(EQCHECK) --config fault.yaml > fault.log 2>&1; \
+	  status=$$?; tail -5 fault.log; echo "planted fault $(NETLIST_NAME): exit $$status"; test $$status -eq 1
+
+# GATE-LEVEL RUNS
+# Netlists run on the PDK's cell models with their timing off, and the
+# project's own models stand in for the register file macros. GATE_NETLIST is
+# routed, synth, or the path of a netlist file.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_MACROS = rtl/common/macros/svl_regfile_model.sv $(SYNTH_MACROS:%=rtl/common/macros/%.sv)
+GATE_NETLIST ?= routed
+GATE_HEADER = -nospecify $(addprefix -v ,$(GATE_CELLS)) +incdir+rtl/common rtl/svl_pkg.sv $(GATE_MACROS)
+gate_file = $(if $(filter %.v,$(GATE_NETLIST)),$(GATE_NETLIST),$(BUILD)/pnr/$(1)_P$(P)/$(GATE_NETLIST)/netlist.v)
+
+.PHONY: pnr-gate-list pnr-gate-reset netlist-reset pnr-force
+pnr-gate-list:
+	@mkdir -p $(BUILD)/gate
+	printf '%s\n' $(GATE_HEADER) $(call gate_file,$(UNIT)) > $(BUILD)/gate/$(UNIT)_P$(P).f
+
+# Every state element starts unknown and the testbench fails on any unknown
+# control output after reset. Only the reduced sizes set the testbench's P.
+pnr-gate-reset: pnr-gate-list
+	$(POPPY) sim -f $(BUILD)/gate/$(UNIT)_P$(P).f dv/tb/$(UNIT)_reset_tb.sv --top $(UNIT)_reset_tb \
+	  $(if $(filter-out 32,$(P)),-GP=$(P)) --timescale 1ns/1ps --seed $(SEED) \
+	  > $(BUILD)/gate/$(UNIT)_P$(P)_reset.log 2>&1 || \
+	  (tail -20 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log; exit 1)
+	@tail -1 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log
+
+# The units that drive a control output or a status of the top, one after the other.
+RESET_UNITS ?= svl_regs svl_mon svl_demap svl_pilot svl_ebuf svl_tloop
+netlist-reset:
+	@for unit in $(RESET_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-gate-reset UNIT=$$unit P=$(P) GATE_NETLIST=$(GATE_NETLIST) || status=1; \
+	done; exit $${status:-0}
+
+# Written on every run, so that GATE_NETLIST picks the netlist.
+$(BUILD)/gate/%_P$(P).f: pnr-force
+	$(MAKE) --no-print-directory pnr-gate-list UNIT=$* P=$(P) GATE_NETLIST=$(GATE_NETLIST)
+
+# The timing testbench sets P on its units, which a netlist no longer has, so
+# each netlist copy takes an unused parameter P.
+TIMING_UNITS = svl_interp svl_ebuf svl_tloop
+$(BUILD)/gate/svl_timing_P32.f: pnr-force
+	@mkdir -p $(BUILD)/gate/timing
+	for unit in $(TIMING_UNITS); do \
+	  sed -e "s/^module $$unit(/module $$unit #(parameter P = 32) (/" \
+	    $(BUILD)/pnr/$${unit}_P32/$(GATE_NETLIST)/netlist.v > $(BUILD)/gate/timing/$$unit.v || exit 1; \
+	  grep -q "^module $$unit #(parameter P = 32) (" $(BUILD)/gate/timing/$$unit.v || exit 1; \
+	done
+	printf '%s\n' $(GATE_HEADER) $(TIMING_UNITS:%=$(BUILD)/gate/timing/%.v) dv/tb/svl_timing_tb.sv > $@
+
+pnr-force:
