@@ -4,7 +4,7 @@
 NETLIST_DIR ?= $(PNR_DIR)
 NETLIST_ROUTED ?= $(PNR_RESULTS)/6_final.v
 NETLIST_STAGES ?= $(PNR_DIR)/synth/stages
-NETLIST_PARAMS ?= $(or $(PNR_PARAMS),P=$(P))
+NETLIST_PARAMS ?= $(filter-out -,$(if $(filter undefined,$(origin PNR_PARAMS)),P=$(P),$(PNR_PARAMS)))
 NETLIST_NAME = $(notdir $(NETLIST_DIR))
 
 .PHONY: pnr-ref pnr-equiv pnr-equiv-fault netlist-inputs
@@ -84,12 +84,12 @@ GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_MACROS = rtl/common/macros/svl_regfile_model.sv $(SYNTH_MACROS:%=rtl/common/macros/%.sv)
 GATE_NETLIST ?= routed
 GATE_HEADER = -nospecify $(addprefix -v ,$(GATE_CELLS)) +incdir+rtl/common rtl/svl_pkg.sv $(GATE_MACROS)
-gate_file = $(if $(filter %.v,$(GATE_NETLIST)),$(GATE_NETLIST),$(BUILD)/pnr/$(1)_P$(P)/$(GATE_NETLIST)/netlist.v)
+gate_file = $(if $(filter %.v,$(GATE_NETLIST)),$(GATE_NETLIST),$(PNR_DIR)/$(GATE_NETLIST)/netlist.v)
 
 .PHONY: pnr-gate-list pnr-gate-reset netlist-reset pnr-force
 pnr-gate-list:
 	@mkdir -p $(BUILD)/gate
-	printf '%s\n' $(GATE_HEADER) $(call gate_file,$(UNIT)) > $(BUILD)/gate/$(UNIT)_P$(P).f
+	printf '%s\n' $(GATE_HEADER) $(gate_file) > $(BUILD)/gate/$(UNIT)_P$(P).f
 
 # Every state element starts unknown and the testbench fails on any unknown
 # control output after reset. Only the reduced sizes set the testbench's P.
