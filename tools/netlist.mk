@@ -83,7 +83,8 @@ GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_MACROS = rtl/common/macros/svl_regfile_model.sv $(SYNTH_MACROS:%=rtl/common/macros/%.sv)
 GATE_NETLIST ?= routed
-GATE_HEADER = -nospecify $(addprefix -v ,$(GATE_CELLS)) +incdir+rtl/common rtl/svl_pkg.sv $(GATE_MACROS)
+GATE_PACKAGES = rtl/svl_pkg.sv rtl/cpr/svl_cpr_pkg.sv rtl/eq/svl_eq_pkg.sv
+GATE_HEADER = -nospecify $(addprefix -v ,$(GATE_CELLS)) +incdir+rtl/common $(GATE_PACKAGES) $(GATE_MACROS)
 gate_file = $(if $(filter %.v,$(GATE_NETLIST)),$(GATE_NETLIST),$(PNR_DIR)/$(GATE_NETLIST)/netlist.v)
 
 .PHONY: pnr-gate-list pnr-gate-reset netlist-reset pnr-force
