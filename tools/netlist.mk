@@ -102,7 +102,7 @@ pnr-gate-reset: pnr-gate-list
 	@tail -1 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log
 
 # The units that drive a control output or a status of the top, one after the other.
-RESET_UNITS ?= svl_regs svl_mon svl_demap svl_pilot svl_ebuf svl_tloop
+RESET_UNITS ?= svl_regs svl_mon svl_demap svl_fe svl_interp svl_ebuf svl_tloop svl_foe svl_pilot
 netlist-reset:
 	@for unit in $(RESET_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-gate-reset UNIT=$$unit P=$(P) GATE_NETLIST=$(GATE_NETLIST) || status=1; \
