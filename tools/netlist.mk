@@ -1,3 +1,4 @@
+# INPUTS
 # A check runs in its own folder of this build. The netlist, its synthesis
 # stages and the parameters of the reference can come from elsewhere, for
 # example from another build folder's layout of a sub-module.
