@@ -274,39 +274,137 @@ so the report slack of synthesis is pessimistic for this module.
 Equivalence
 -----------
 
-The reference is the RTL of the unit, read flat and unoptimized, with the
-register file macros as black boxes compared at their pins. The routed
-netlist is the final Verilog of the flow without tap and filler cells. The
-check runs in the one-way mode, in which every power-up state of the netlist
-must behave as some power-up state of the RTL, from the clock ``clk_i``.
-Registers are matched freely, not one to one, and the synthesis stages serve
-as hints. The check stops with no answer after 1800 s or at 10 GB of memory,
-whichever comes first.
+The reference is the RTL of the block at the parameters of its layout, read
+flat and unoptimized, with the register file macros as black boxes compared
+at their pins. The routed netlist is the final Verilog of the flow, which
+holds no tap or filler cells. The check runs in the one-way mode, in which
+every power-up state of the netlist must behave as some power-up state of the
+RTL, from the clock ``clk_i``. Registers are matched freely, not one to one,
+and the synthesis stages serve as hints. Only a proof counts as a pass. A
+check that reaches its wall budget (``PNR_EQUIV_WALL``, 1800 s) or its memory
+budget stops with no answer.
 
-The check of ``svl_interp`` (511,753 cells) gave no answer in two runs.
-The first was ended after 947 s by the memory limit, with the machine shared
-by other jobs. The second ran on the same routed netlist with 12 GB free at
-its start. Its largest process stayed below 4 GB, and it reached the wall
-budget of 1800 s. Both reported exit 2, which does not count as a pass. The
-routed netlist of ``svl_interp`` is therefore not proved equal to its RTL. A
-longer budget and a check of its sub-modules one at a time were not tried.
+``make pnr-equiv UNIT=<module> P=<n>`` checks a layout of this build. A
+layout in another build folder is checked with ``NETLIST_ROUTED`` set to its
+final Verilog and ``NETLIST_STAGES`` to its synthesis stages, and
+``NETLIST_PARAMS`` gives the parameters of the reference. The memory budget
+is 10 GB (``PNR_EQUIV_RSS``). The runs below were given 3 GB and a wall
+budget of up to 5400 s, because they ran outside the two memory slots of the
+shared machine. Each read the layout from the build folder of the layout
+runs.
 
-To see that the check can fail, one AND2 cell of the routed ``svl_cpr_loop``
-netlist was replaced by an OR2 in a copy. The check reported the copy as not
-equivalent (exit 1). This was run by hand and is not a make target.
+The results at P = 32 are in the last column of the table above. The table
+below holds the checks of reduced sizes and sub-modules, all on the RTL of
+``f75e872``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - parameters
+     - cells (routed)
+     - result
+     - check time
+     - make target
+   * - ``svl_interp``
+     - P = 8
+     - 123,210
+     - equivalent
+     - 27 min, 2.0 GB
+     - ``make pnr-equiv UNIT=svl_interp P=8 PNR_EQUIV_WALL=5400``
+   * - ``svl_foe``
+     - P = 8
+     - 106,902
+     - equivalent
+     - 17 min, 2.1 GB
+     - ``make pnr-equiv RUN=svl_foe_P8``
+   * - ``svl_fe_iq``
+     - P = 32
+     - 126,993
+     - equivalent
+     - 21 min, 2.1 GB
+     - ``make pnr-equiv RUN=svl_fe_iq_P32``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 32, INVERSE = 0
+     - 135,070
+     - equivalent
+     - 6 min, 2.2 GB
+     - ``make pnr-equiv RUN=svl_cd_section_f32``
+   * - ``svl_cd_cmul``
+     - N = 32
+     - 97,968
+     - equivalent
+     - 57 s, 1.1 GB
+     - ``make pnr-equiv RUN=svl_cd_cmul_N32``
+
+Interpolator
+~~~~~~~~~~~~
+
+The check of the routed ``svl_interp`` at P = 32 (511,753 cells) gave no
+answer in two runs. The first was ended after 947 s by the memory limit, with
+the machine shared by other jobs. The second ran with 12 GB free at its
+start, stayed below 4 GB and reached the wall budget of 1800 s. The P = 32
+netlist of ``svl_interp`` is therefore not proved equal to its RTL.
+
+The time of the check grows with the number of Farrow sections, of which the
+unit has 8P, each with three multiply-accumulates of 12 by 18 bits and a
+constant multiply. One section alone, synthesized with the same script (1,669
+cells), was proved in 36 s by hand, and the unit at P = 8 with 64 sections
+took 27 minutes (table above). The 256 sections at P = 32 would need about
+two hours on this machine.
+
+We therefore laid out the same RTL at P = 8 with the same flow and settings
+(``make pnr-unit UNIT=svl_interp P=8 PNR_EQUIV_WALL=5400``) and proved the
+routed netlist. The layout has 110,753 cells after synthesis and 123,210
+after layout on a die of 39,037 um², and it meets every pass criterion
+(setup +968.5 ps at WC and +2081.7 ps at BC, hold +40.4 ps and +12.5 ps, no
+DRC violation, no unrouted net). It took 8 minutes on four cores. The proof
+covers the step clamp, the NCO recursion, the block positions, the window
+and tap select and the sideband at P = 8, and the Farrow section, which does
+not depend on P. It does not cover the P = 32 netlist.
+
+The open tools were tried on the single section. Yosys read the RTL and the
+synthesized section (its cells from their Liberty functions) into one miter
+that compares the outputs from the ninth clock on, from a common all-zero
+start. yosys-abc's ``dprove`` had no answer when it was stopped after 9
+minutes, where the equivalence check took 36 s. The two multipliers differ in structure, so the
+sequential sweep finds no inner equivalences to build on. We did not use the
+open tools for ``svl_interp``. This was run by hand.
+
+Checks that can fail
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-equiv-fault`` turns the first AND2 cell of a copy of the routed
+netlist into an OR2 and passes only when the check reports the copy as not
+equivalent (exit 1). On the routed ``svl_interp`` at P = 8 the check found
+the difference at ``y_o[100]`` after 17 minutes
+(``make pnr-equiv-fault UNIT=svl_interp P=8 PNR_EQUIV_WALL=3600``).
+
+An earlier run by hand did the same on the routed ``svl_cpr_loop`` and also
+reported the copy as not equivalent.
 
 Gate-level simulation
 ---------------------
 
+The netlists run on the PDK's cell models with timing off, from an unknown
+state, with the project's own models for the register file macros.
+``GATE_NETLIST`` picks the routed netlist (the default), the synthesized one
+(``synth``) or a netlist file. The synthesized netlists are those of
+``make pnr-synth`` on ``f75e872``. Those of the sub-modules were made with
+the arguments of ``make pnr-synth RUN=<row>`` of the layout run table.
+
 Reset from an unknown start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole top is too large to simulate as a netlist (see below), so the
-check covers the units that drive the control outputs of ``svl_top``. Each
-testbench starts every state element of the netlist unknown, holds every
-input at a known value, releases the reset after four clocks and fails on any
-unknown control output in the 64 cycles that follow. The netlists run on the
-PDK's cell models with timing off.
+The netlist of the whole top is not simulated (see Not run), so the check
+covers every unit that drives a control output or a status of ``svl_top``.
+Each testbench starts every state element of the netlist unknown, holds every
+input other than the clock and the reset at zero, releases the reset after
+four clocks and fails on any unknown output of its list in the 64 cycles that
+follow. In every testbench but those of ``svl_regs``, ``svl_mon`` and
+``svl_demap`` the reset pin also starts unknown and falls before the first
+clock edge. ``make netlist-reset GATE_NETLIST=synth`` runs
+the units in ``RESET_UNITS`` one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -316,39 +414,118 @@ PDK's cell models with timing off.
      - outputs checked
      - result
      - make target
-   * - ``svl_regs`` (``9d87f97``)
-     - routed
+   * - ``svl_regs``
+     - routed (``9d87f97``) and synthesized, P = 32
      - ``pready_o``, ``pslverr_o``, ``irq_o``, configuration, epoch,
        restart, coefficient write, tap and monitor snapshot strobes
      - known
-     - ``make pnr-gate-reset UNIT=svl_regs``
-   * - ``svl_mon`` (``9d87f97``)
-     - routed
+     - ``make pnr-gate-reset UNIT=svl_regs``, and ``GATE_NETLIST=synth``
+       for the synthesized
+   * - ``svl_mon``
+     - routed (``9d87f97``) and synthesized, P = 32
      - snapshot (the status that the top reads back) and interrupt sources
      - known
-     - ``make pnr-gate-reset UNIT=svl_mon``
-
+     - ``make pnr-gate-reset UNIT=svl_mon``, and ``GATE_NETLIST=synth``
+       for the synthesized
    * - ``svl_demap``
-     - synthesized
+     - synthesized, P = 32
      - ``m_axis_tvalid_o``, ``out_epoch_o``, ``drop_o`` and the status
-       (``stat_o``)
      - known
      - ``make pnr-gate-reset UNIT=svl_demap GATE_NETLIST=synth``
+   * - ``svl_fe``
+     - synthesized, P = 32
+     - sideband and status (``los`` among it)
+     - known
+     - ``make pnr-gate-reset UNIT=svl_fe GATE_NETLIST=synth``
+   * - ``svl_interp``
+     - synthesized, P = 32
+     - sideband and skip flag
+     - known
+     - ``make pnr-gate-reset UNIT=svl_interp GATE_NETLIST=synth``
+   * - ``svl_interp``
+     - routed, P = 8
+     - sideband and skip flag
+     - known
+     - ``make pnr-gate-reset UNIT=svl_interp P=8``
+   * - ``svl_ebuf``
+     - synthesized, P = 32
+     - sideband, parity and status
+     - known
+     - ``make pnr-gate-reset UNIT=svl_ebuf GATE_NETLIST=synth``
+   * - ``svl_tloop``
+     - synthesized, P = 32
+     - NCO step, load and phase, status (``acq_restart`` among it)
+     - known
+     - ``make pnr-gate-reset UNIT=svl_tloop GATE_NETLIST=synth``
+   * - ``svl_foe``
+     - synthesized, P = 32
+     - sideband and status, phase outputs while valid
+     - known
+     - ``make pnr-gate-reset UNIT=svl_foe GATE_NETLIST=synth``
+   * - ``svl_foe``
+     - routed, P = 8
+     - sideband and status, phase outputs while valid
+     - known
+     - ``make pnr-gate-reset UNIT=svl_foe P=8``
+   * - ``svl_pilot``
+     - synthesized, P = 32
+     - sideband, lock, pilot flags and status
+     - known
+     - ``make pnr-gate-reset UNIT=svl_pilot GATE_NETLIST=synth``
+   * - ``svl_cpr``
+     - synthesized, P = 16
+     - sidebands, error phase and status
+     - known
+     - ``make pnr-gate-reset UNIT=svl_cpr P=16 GATE_NETLIST=synth``
+   * - ``svl_eq``
+     - synthesized, P = 8
+     - sideband, centroid and its valid flag, status
+     - known
+     - ``make pnr-gate-reset UNIT=svl_eq P=8 GATE_NETLIST=synth``
+   * - ``svl_cpr_dpll`` (in ``svl_cpr``)
+     - synthesized, P = 32
+     - frequency and lock (the status of ``svl_cpr``), clear request
+     - known
+     - ``make pnr-gate-reset RUN=svl_cpr_dpll_P32 GATE_NETLIST=synth``
+   * - ``svl_eq_adapt`` (in ``svl_eq``)
+     - synthesized
+     - start-up phase, tap load, block number and status (the status of
+       ``svl_eq``)
+     - known
+     - ``make pnr-gate-reset RUN=svl_eq_adapt GATE_NETLIST=synth``
+   * - ``svl_eq_centroid`` (in ``svl_eq``)
+     - synthesized
+     - centroid and its valid flag (outputs of ``svl_eq``)
+     - known
+     - ``make pnr-gate-reset RUN=svl_eq_centroid GATE_NETLIST=synth``
+   * - ``svl_cd_coef`` (in ``svl_cd``)
+     - synthesized, N = 128, four copies
+     - bank in use (an output of ``svl_cd``)
+     - known
+     - ``make pnr-gate-reset RUN=svl_cd_coef_N128 GATE_NETLIST=synth``
 
-``prdata_o`` is not among the outputs checked, because the read data are
-only defined while a transfer is selected.
+Read data (``prdata_o``, ``tap_rdata_o`` and ``coef_rdata_o``) are not
+checked, because they are only defined after a read. ``ph0_o`` and ``dw_o``
+of ``svl_foe`` travel with a block and are checked only while ``side_o`` is
+valid, which is never the case with the inputs at zero. ``svl_interp`` drives
+no output of the top directly, and it is checked because its sideband and
+skip flag drive the elastic buffer.
 
-To see that the check can fail, the reset pin of one configuration register
-of the routed ``svl_regs`` netlist was tied high in a copy. The configuration
-output was then unknown after reset and the run failed. This was run by hand.
+To see that the check can fail, the reset pins of the 99 reset registers of
+the synthesized ``svl_ebuf`` were tied high in a copy. The run then reported
+unknown outputs after reset and failed. An earlier run tied the reset pin
+of one configuration register of the routed ``svl_regs`` high, with the same
+outcome. Both were run by hand, with the copy given as ``GATE_NETLIST``.
 
 Unit tests on netlists
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A unit test runs on a netlist with the design file list replaced by the
 netlist, the cell models and the macro models. These runs are long tests,
-outside the CI, and the netlist is chosen with ``GATE_NETLIST`` (``routed``
-by default, or ``synth``).
+outside the CI, and each runs one test of its module (``COCOTB_TESTCASE``)
+except the first two rows. The timing testbench holds the netlists of
+``svl_interp``, ``svl_ebuf`` and ``svl_tloop``, each given an unused
+parameter ``P`` so that the testbench can set it.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +540,7 @@ by default, or ``synth``).
      - make target
    * - ``test_demap`` (4 tests)
      - ``svl_demap``
-     - synthesized
+     - synthesized, P = 32, earlier
      - 190,535 and 35 macros
      - 4 passed
      - 14.8 min
@@ -371,15 +548,51 @@ by default, or ``synth``).
      - ``make sim-demap_gate GATE_NETLIST=synth``
    * - ``test_pilot`` (3 tests)
      - ``svl_pilot``
-     - synthesized
+     - synthesized, P = 32, earlier
      - 121,146
      - 3 passed
      - 51.2 min
      - 1.9 GB
      - ``make sim-pilot_gate GATE_NETLIST=synth``
+   * - ``test_timing.test_loop_bittrue``
+     - ``svl_interp``, ``svl_ebuf``, ``svl_tloop``
+     - synthesized, P = 32
+     - 645,417
+     - passed
+     - 5.3 min
+     - 11.1 GB
+     - ``make sim-timing_gate GATE_NETLIST=synth``
+   * - ``test_fe.test_deskew``
+     - ``svl_fe``
+     - synthesized, P = 32
+     - 550,527
+     - passed
+     - 0.7 min
+     - 9.5 GB
+     - ``make sim-fe_gate GATE_NETLIST=synth``
+   * - ``test_foe.test_bit_true``
+     - ``svl_foe``
+     - routed, P = 8
+     - 106,902
+     - passed
+     - 2.2 min
+     - 2.1 GB
+     - ``make sim-foe_gate P=8``
+   * - ``test_foe.test_bit_true``
+     - ``svl_foe``
+     - synthesized, P = 32
+     - 368,210
+     - passed
+     - 2.8 min
+     - 6.5 GB
+     - ``make sim-foe_gate GATE_NETLIST=synth``
 
-Both ran on the synthesized netlists of ``make pnr-synth``, before these two
-units were laid out. They have not been run on the routed netlists.
+The demapper and pilot rows ran on earlier synthesized netlists, before these
+two units were laid out, and have not been run on the routed netlists. The
+routed ``svl_foe`` is the layout at P = 8, whose test runs 400 clock cycles
+in place of 700. The front-end and timing tests start from X here, where their RTL runs start
+from random values. The unit tests of ``svl_cd``, ``svl_eq`` and
+``svl_cpr`` were not run on netlists (see Not run).
 
 Not run
 -------
@@ -388,13 +601,27 @@ Not run
   netlist was not built, because synthesis of the whole design at P = 32 does
   not fit the machine (see ``doc/timing.rst``: the units add up to about 7.5
   million cells, and ``svl_eq`` and ``svl_cd`` alone took 7 to 9.5 GB each).
-  Its simulation would not fit either. The demapper netlist took 3.3 GB for
-  190,535 cells, about 17 kB a cell, which gives some 130 GB for 7.5 million
-  cells against the 23 GB of the machine.
+  Its simulation would not fit either. The unit tests on netlists took 17
+  to 19 kB a cell (11.1 GB for the 645,417 cells of the timing testbench,
+  2.05 GB for the 106,902 of the routed ``svl_foe`` at P = 8), which gives
+  130 to 145 GB for the whole design against the 23 GB of the machine. The
+  ``svl_foe`` test ran 413 clock cycles in 110 s, so at the same rate one
+  clock cycle of the whole design takes about 20 s. The reset run alone took
+  0.25 GB for the same netlist, which gives some 18 GB for the whole design,
+  more than a run on this shared machine may take.
   The top netlist with every unit a black box (``make synth-glue``) renames
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
-  tests either.
+  tests either. The top does not elaborate at a P below 32, so no reduced
+  size of it can stand in.
+- The reset check of ``svl_cpr`` and ``svl_eq`` at P = 32 and of the whole
+  ``svl_cd``. Their netlists at P = 32 have 1.0, 2.5 and 2.2 million cells.
+  ``svl_cpr`` and ``svl_eq`` were checked whole at P = 16 and P = 8 (572,220
+  and 775,689 cells), and all three through the sub-modules that drive their
+  status at P = 32. ``svl_cd`` elaborates at no smaller P, so its sideband
+  pipeline was not checked on a netlist.
+- Unit tests on the netlists of ``svl_cd``, ``svl_eq`` and ``svl_cpr``. At
+  the 17 to 19 kB a cell of the runs above they would need 17 to 48 GB.
 - Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_eq``,
   ``svl_foe``, ``svl_cpr`` as a whole and the top glue. The four largest
   units (``svl_cd``, ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5
