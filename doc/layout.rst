@@ -318,12 +318,36 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - equivalent
      - 17 min, 2.1 GB
      - ``make pnr-equiv RUN=svl_foe_P8``
+   * - ``svl_fe_frac``
+     - P = 32
+     - 43,021
+     - equivalent
+     - 61 s, 0.8 GB
+     - ``make pnr-equiv RUN=svl_fe_frac_P32``
+   * - ``svl_fe_dc``
+     - P = 32
+     - 5,829
+     - equivalent
+     - 5 s, 0.2 GB
+     - ``make pnr-equiv RUN=svl_fe_dc_P32``
    * - ``svl_fe_iq``
      - P = 32
      - 126,993
      - equivalent
      - 21 min, 2.1 GB
      - ``make pnr-equiv RUN=svl_fe_iq_P32``
+   * - ``svl_fe_los``
+     - P = 32
+     - 44,762
+     - equivalent
+     - 36 s, 1.1 GB
+     - ``make pnr-equiv RUN=svl_fe_los_P32``
+   * - ``svl_fe_agc``
+     - P = 32
+     - 73,349
+     - equivalent
+     - 50 s, 1.4 GB
+     - ``make pnr-equiv RUN=svl_fe_agc_P32``
    * - ``svl_cd_section``
      - N = 128, GROUP = 32, INVERSE = 0
      - 135,070
