@@ -496,16 +496,6 @@ the units in ``RESET_UNITS`` one after the other.
      - sideband, lock, pilot flags and status
      - known
      - ``make pnr-gate-reset UNIT=svl_pilot GATE_NETLIST=synth``
-   * - ``svl_cpr``
-     - synthesized, P = 16
-     - sidebands, error phase and status
-     - known
-     - ``make pnr-gate-reset UNIT=svl_cpr P=16 GATE_NETLIST=synth``
-   * - ``svl_eq``
-     - synthesized, P = 8
-     - sideband, centroid and its valid flag, status
-     - known
-     - ``make pnr-gate-reset UNIT=svl_eq P=8 GATE_NETLIST=synth``
    * - ``svl_cpr_dpll`` (in ``svl_cpr``)
      - synthesized, P = 32
      - frequency and lock (the status of ``svl_cpr``), clear request
@@ -638,12 +628,13 @@ Not run
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
   tests either. The top does not elaborate at a P below 32, so no reduced
   size of it can stand in.
-- The reset check of ``svl_cpr`` and ``svl_eq`` at P = 32 and of the whole
-  ``svl_cd``. Their netlists at P = 32 have 1.0, 2.5 and 2.2 million cells.
-  ``svl_cpr`` and ``svl_eq`` were checked whole at P = 16 and P = 8 (572,220
-  and 775,689 cells), and all three through the sub-modules that drive their
-  status at P = 32. ``svl_cd`` elaborates at no smaller P, so its sideband
-  pipeline was not checked on a netlist.
+- The reset check of the whole ``svl_cpr``, ``svl_eq`` and ``svl_cd``. Their
+  netlists at P = 32 have 1.0, 2.5 and 2.2 million cells, and none of them
+  can be built smaller. The parameter checks of ``svl_cpr`` and ``svl_eq``
+  refuse every smaller P that was tried (16 and 24, and also 8 for
+  ``svl_eq``), and ``svl_cd`` does not elaborate at P = 8 or 16. The sub-modules that drive their status were
+  checked instead (table above). Their sidebands come from pipelines in each
+  unit itself, which were not checked on a netlist.
 - Unit tests on the netlists of ``svl_cd``, ``svl_eq`` and ``svl_cpr``. At
   the 17 to 19 kB a cell of the runs above they would need 17 to 48 GB.
 - Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_eq``,
