@@ -621,8 +621,9 @@ Not run
   130 to 145 GB for the whole design against the 23 GB of the machine. The
   ``svl_foe`` test ran 413 clock cycles in 110 s, so at the same rate one
   clock cycle of the whole design takes about 20 s. The reset run alone took
-  0.25 GB for the same netlist, which gives some 18 GB for the whole design,
-  more than a run on this shared machine may take.
+  0.25 GB for the same netlist (``make pnr-gate-reset UNIT=svl_foe P=8``),
+  which gives some 18 GB for the whole design, more than a run on this
+  shared machine may take.
   The top netlist with every unit a black box (``make synth-glue``) renames
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
