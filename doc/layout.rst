@@ -354,6 +354,12 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - equivalent
      - 6 min, 2.2 GB
      - ``make pnr-equiv RUN=svl_cd_section_f32``
+   * - ``svl_cd_bfp``
+     - N = 128
+     - 71,169
+     - equivalent
+     - 20 s, 0.8 GB
+     - ``make pnr-equiv RUN=svl_cd_bfp_N128``
    * - ``svl_cd_cmul``
      - N = 32
      - 97,968
