@@ -284,14 +284,15 @@ and the synthesis stages serve as hints. Only a proof counts as a pass. A
 check that reaches its wall budget (``PNR_EQUIV_WALL``, 1800 s) or its memory
 budget stops with no answer.
 
-``make pnr-equiv UNIT=<module> P=<n>`` checks a layout of this build. A
-layout in another build folder is checked with ``NETLIST_ROUTED`` set to its
-final Verilog and ``NETLIST_STAGES`` to its synthesis stages, and
-``NETLIST_PARAMS`` gives the parameters of the reference. The memory budget
+``make pnr-equiv UNIT=<module> P=<n>`` (or ``RUN=<row>``) checks a layout of
+this build. A layout in another build folder is checked with
+``NETLIST_ROUTED`` set to its final Verilog and ``NETLIST_STAGES`` to its
+synthesis stages, and ``NETLIST_PARAMS`` gives the parameters of the
+reference. The memory budget
 is 10 GB (``PNR_EQUIV_RSS``). The runs below were given 3 GB and a wall
 budget of up to 5400 s, because they ran outside the two memory slots of the
-shared machine. Each read the layout from the build folder of the layout
-runs.
+shared machine. All but ``svl_interp`` read the layout from the build folder
+of the layout runs.
 
 The results at P = 32 are in the last column of the table above. The table
 below holds the checks of reduced sizes and sub-modules, all on the RTL of
