@@ -357,9 +357,9 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - ``make pnr-equiv RUN=svl_cd_section_f32``
    * - ``svl_cd_bfp``
      - N = 128
-     - 71,169
+     - 77,224
      - equivalent
-     - 20 s, 0.8 GB
+     - 30 s, 0.8 GB
      - ``make pnr-equiv RUN=svl_cd_bfp_N128``
    * - ``svl_cd_cmul``
      - N = 32
