@@ -367,6 +367,12 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - equivalent
      - 57 s, 1.1 GB
      - ``make pnr-equiv RUN=svl_cd_cmul_N32``
+   * - ``svl_cd_coef``
+     - N = 128, COPIES = 2
+     - 65,514
+     - equivalent
+     - 24 s, 0.8 GB
+     - ``make pnr-equiv RUN=svl_cd_coef_N128_C2``
 
 Interpolator
 ~~~~~~~~~~~~
