@@ -296,7 +296,10 @@ of the layout runs.
 
 The results at P = 32 are in the last column of the table above. The table
 below holds the checks of reduced sizes and sub-modules, all on the RTL of
-``f75e872``.
+``f75e872`` except the last. The gradient block of ``svl_eq`` was laid out on
+``807081d`` and checked against that RTL with a short budget, so its routed
+netlist is not proved. The other blocks of the layout run table were not
+checked.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +358,12 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - equivalent
      - 6 min, 2.2 GB
      - ``make pnr-equiv RUN=svl_cd_section_f32``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 32, INVERSE = 1
+     - 129,618
+     - equivalent
+     - 9 min, 2.1 GB
+     - ``make pnr-equiv RUN=svl_cd_section_i32``
    * - ``svl_cd_bfp``
      - N = 128
      - 77,224
@@ -373,6 +382,12 @@ below holds the checks of reduced sizes and sub-modules, all on the RTL of
      - equivalent
      - 24 s, 0.8 GB
      - ``make pnr-equiv RUN=svl_cd_coef_N128_C2``
+   * - ``svl_eq_grad`` (RTL of ``807081d``)
+     - P = 32
+     - 319,805
+     - no answer, 6,571 points open
+     - 15 min (wall budget 900 s), 1.9 GB
+     - ``make pnr-equiv RUN=svl_eq_grad_P32 PNR_EQUIV_WALL=900`` on ``807081d``
 
 Interpolator
 ~~~~~~~~~~~~
