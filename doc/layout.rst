@@ -639,33 +639,34 @@ from random values. The unit tests of ``svl_cd``, ``svl_eq`` and
 Not run
 -------
 
-- A top-level test on the synthesized netlist of the whole design. That
-  netlist was not built, because synthesis of the whole design at P = 32 does
-  not fit the machine (see ``doc/timing.rst``: the units add up to about 7.5
-  million cells, and ``svl_eq`` and ``svl_cd`` alone took 7 to 9.5 GB each).
-  Its simulation would not fit either. The unit tests on netlists took 17
-  to 19 kB a cell (11.1 GB for the 645,417 cells of the timing testbench,
-  2.05 GB for the 106,902 of the routed ``svl_foe`` at P = 8), which gives
-  130 to 145 GB for the whole design against the 23 GB of the machine. The
-  ``svl_foe`` test ran 413 clock cycles in 110 s, so at the same rate one
-  clock cycle of the whole design takes about 20 s. The reset run alone took
-  0.25 GB for the same netlist (``make pnr-gate-reset UNIT=svl_foe P=8``),
-  which gives some 18 GB for the whole design, more than a run on this
-  shared machine may take.
-  The top netlist with every unit a black box (``make synth-glue``) renames
-  the nets between the units, and the top-level tests read several of them
-  (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
-  tests either. The top does not elaborate at a P below 32, so no reduced
-  size of it can stand in.
 - The reset check of the whole ``svl_cpr``, ``svl_eq`` and ``svl_cd``. Their
   netlists at P = 32 have 1.0, 2.5 and 2.2 million cells, and none of them
   can be built smaller. The parameter checks of ``svl_cpr`` and ``svl_eq``
   refuse every smaller P that was tried (16 and 24, and also 8 for
-  ``svl_eq``), and ``svl_cd`` does not elaborate at P = 8 or 16. The sub-modules that drive their status were
-  checked instead (table above). Their sidebands come from pipelines in each
-  unit itself, which were not checked on a netlist.
+  ``svl_eq``), and ``svl_cd`` does not elaborate at P = 8 or 16. The
+  sub-modules that drive their status were checked instead (table above).
+  Their sidebands come from pipelines in each unit itself, which were not
+  checked on a netlist.
 - Unit tests on the netlists of ``svl_cd``, ``svl_eq`` and ``svl_cpr``. At
   the 17 to 19 kB a cell of the runs above they would need 17 to 48 GB.
+- A top-level test on the synthesized netlist of the whole design. That
+  netlist was not built, because synthesis of the whole design at P = 32 does
+  not fit the machine (see ``doc/timing.rst``: the units add up to about 7.5
+  million cells, and ``svl_eq`` and ``svl_cd`` alone took 7 to 9.5 GB each).
+  The top does not elaborate at a P below 32, so no reduced size of it can
+  stand in. Its simulation would not fit either. The unit tests on netlists
+  took 17 to 19 kB a cell (11.1 GB for the 645,417 cells of the timing
+  testbench, 2.05 GB for the 106,902 of the routed ``svl_foe`` at P = 8),
+  which gives 130 to 145 GB for the whole design against the 23 GB of the
+  machine. The ``svl_foe`` test ran 413 clock cycles in 110 s, so at the
+  same rate one clock cycle of the whole design takes about 20 s. The reset
+  run alone took 0.25 GB for the same netlist
+  (``make pnr-gate-reset UNIT=svl_foe P=8``), which gives some 18 GB for the
+  whole design, more than a run on this shared machine may take.
+  The top netlist with every unit a black box (``make synth-glue``) renames
+  the nets between the units, and the top-level tests read several of them
+  (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
+  tests either.
 - Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_eq``,
   ``svl_foe``, ``svl_cpr`` as a whole and the top glue. The four largest
   units (``svl_cd``, ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5
