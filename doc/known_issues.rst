@@ -160,21 +160,20 @@ Slow-corner synthesis of each unit alone (figures and targets in
   svl_cpr for the plain clock. The routed DPLL of one polarization meets
   timing at WC and BC (``doc/layout.rst``).
 - svl_cpr at P = 96 has not been synthesized as one unit, because the run
-  ran out of memory. Its DPLL gives +90 ps and the unit with V&V, DPLL and
-  rotation as black boxes +399 ps, both aimed at 2,750 ps
-  (``make synth-part P=96 RUN=svl_cpr.dpll SYNTH_PERIOD=2750`` and
-  ``RUN=svl_cpr``). ``svl_cpr_vv`` and ``svl_cpr_rotate`` were not run again
-  on the new loop at P = 96.
+  ran out of memory. The bottom-up build times it by its V&V (+132 ps), DPLL
+  (+138 ps) and rotation (+528 ps), and the unit with them boxed (+399 ps),
+  all aimed at 2,750 ps (``make synth P=96``).
 - The whole design has not been synthesized as one run. Every unit plus the
   top glue (``make synth-glue``) adds up to about 8.0 million cells and 74
-  macros at P = 32. At P = 96 the bottom-up build
-  (``make synth P=96 SYNTH_ELSEWHERE=svl_cpr``) runs to the end and every row
-  meets the clock by the report slack, with 18,975,030 cells and 208 macros,
-  but svl_cpr is not in it because its rows run in their own build. svl_eq
-  at P = 96 is judged by its sub-module runs and the unit with them boxed,
-  since the whole unit would need about 30 GB. The tightest rows are
-  svl_demap (+26 ps, and +2 ps at P = 32) and the equalizer's filter lane
-  group (+29 ps) (``doc/timing.rst``).
+  macros at P = 32. At P = 96 the bottom-up build (``make synth P=96``) runs
+  to the end and every row meets the clock by the report slack, with
+  22,065,851 cells and 208 macros. Sixteen of its rows were run before the
+  last change to ``svl_pkg`` (the carrier recovery's configuration, which no
+  other unit reads) and were not run again. svl_eq at P = 96 is judged by its
+  sub-module runs and the unit with them boxed, since the whole unit would
+  need about 30 GB. The tightest rows are svl_demap (+26 ps, and +2 ps at
+  P = 32) and the equalizer's filter lane group (+29 ps)
+  (``doc/timing.rst``).
 - Only some units are laid out (``make pnr``), and the synthesized netlist of
   the whole design has not been simulated. At P = 32 ``svl_cpr_loop``,
   ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,

@@ -144,10 +144,14 @@ Verification beyond the tests, each run by `make ci`:
 
 Slow-corner synthesis of each unit alone is in `doc/timing.rst`
 (`make synth-unit`, and `make synth P=96` for the large build bottom-up).
-Every unit meets the clock at the small build but `svl_cpr`, which misses by
-215 ps with the frequency aid. The bottom-up large build is not complete, and
-its `svl_eq` filter, gradient and tap-update paths miss by 438, 291 and
-61 ps (known issues).
+Every unit meets the clock by the report slack at the small build. The
+carrier recovery does so only when synthesis aims at 2,750 ps (+152 ps at the
+3,125 ps clock, `make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750`), and
+aimed at the clock itself it misses by 317 ps (known issues). Every row of
+the bottom-up large build meets the clock, with 22,065,851 cells and 208
+macros in all, the carrier recovery rows again built for 2,750 ps. The
+tightest rows are `svl_demap` (+26 ps) and the equalizer's filter lane group
+(+29 ps).
 
 Layout (`make pnr`, `doc/layout.rst`) runs unit by unit at P = 32 under the
 OpenROAD flow scripts on ASAP7. `svl_cpr_loop`, `svl_interp` (with the NCO),
