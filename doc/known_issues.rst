@@ -137,10 +137,11 @@ Targets and conflicts
   the right frequency and reopened 330 clocks later. All five acquire at 21.0 dB, and no SNR between was run. The
   floating-point receiver acquires seed 2 and fails on X of seed 3. QPSK
   acquires on all five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
-- ``make ber-sweep`` ends with a failure although its penalty (-0.29 dB) is
-  within the 0.5 dB target. From reset at 10.5 dB, which is about the
-  chain's crossing, seed 3 never holds pilot lock, and the sweep fails on any seed
-  that does not lock.
+- ``make ber-sweep`` and ``make ber-sweep-16qam`` end with a failure
+  although their penalties (-0.19 and +0.21 dB) are within the 0.5 and 1.0 dB
+  targets. From reset at 10.5 dB (QPSK) and 19.0 dB (16QAM), about the
+  chain's crossings, seed 1 never holds pilot lock, and the sweeps fail on
+  any seed that does not lock.
 
 Timing closure
 --------------

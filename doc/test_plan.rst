@@ -497,31 +497,35 @@ between the two sweep points around it.
      - make target
    * - QPSK (3 seeds, about 1,500,000 bits per twin point)
      - 10.82 dB
-     - 10.53 dB
-     - -0.29 dB
+     - 10.63 dB
+     - -0.19 dB
      - 0.5 dB
      - ``ber-sweep``
    * - 16QAM (2 seeds, 1,250,000 to 2,100,000 bits per point)
      - 19.00 dB
-     - 19.05 dB
-     - 0.05 dB
+     - 19.21 dB
+     - 0.21 dB
      - 1.0 dB
      - ``ber-sweep-16qam``
 
 The QPSK points are 10.0, 10.5 and 11.0 dB for the twin (2.6e-3, 1.4e-3 and
-8.3e-4) and 10.5, 11.0 and 11.5 dB for the chain (1.0e-3, 7.3e-4 and
-4.1e-4). At 10.5 dB seed 3 of the chain never holds pilot lock, so that point
-counts the two other seeds alone (295 errors in 288,284 bits, locked late),
-and ``make ber-sweep`` fails for the lost seed. The chain's crossing rests on
+8.3e-4) and 10.5, 11.0 and 11.5 dB for the chain (1.1e-3, 7.2e-4 and
+4.2e-4). At 10.5 dB seed 1 of the chain never holds pilot lock, so that point
+counts the two other seeds alone (887 errors in 788,000 bits), and
+``make ber-sweep`` fails for the lost seed. The chain's crossing rests on
 that point and carries its uncertainty. As in the earlier sweep with a 16 dB
 acquisition, the chain crosses below the twin.
 
 The 16QAM points are 18.5, 19.0 and 19.5 dB for the twin (1.5e-3, 1.0e-3 and
-6.5e-4) and 19.0, 19.5 and 20.0 dB for the chain (1.0e-3, 8.2e-4 and
-6.0e-4), with both seeds locked at every point. The sweeps with a 16 dB or
+6.5e-4) and 19.0, 19.5 and 20.0 dB for the chain (1.1e-3, 8.3e-4 and
+4.9e-4). At 19.0 dB seed 1 of the chain never holds pilot lock, so that point
+counts the other seed alone, and ``make ber-sweep-16qam`` fails for it. The
+runs use the small build's 16QAM bring-up with the reopen threshold at 512.
+The sweeps with a 16 dB or
 24 dB acquisition (``ACQ_SNR``) were not run again at this setting. Before
-the bring-up lengths, the time-out and the CPR aid they gave -0.23 dB (QPSK)
-and 0.40 dB (16QAM).
+the carrier recovery's integral pair and two-rule gate they gave -0.29 dB
+(QPSK) and 0.05 dB (16QAM), and before the bring-up lengths, the time-out and
+the CPR aid -0.23 dB and 0.40 dB.
 
 The 16QAM and BER tests gave these results on the simulator of record (test
 time as the simulator reports it, on a loaded machine). The latencies of

@@ -98,8 +98,8 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | end-to-end 16QAM, large build | 19,200 symbols per polarization equal, lock 1,776 cycles after the commit; QPSK to 16QAM and back under traffic | | `sim-top_qam96` (long), `sim-top_qam96_short` |
 | quadrant slip at the top, QPSK and 16QAM, S up to 256, across an EB idle | wrong decisions only from the slip to the first pilot after it | one pilot period | `sim-top_slip_reach`, `sim-top_slip_reach96`, `sim-top_slip_qam`, `sim-top_slip_idle` |
 | differential decoding with a quarter-turn slip | one wrong data symbol per polarization, pilots right | | `sim-top_diff` |
-| whole-chain penalty against the float twin at BER 1e-3, QPSK, each point acquiring from reset at its own SNR | -0.29 dB (twin 10.82 dB, chain 10.53 dB; one seed of 3 lost lock at 10.5 dB) | 0.5 dB | `ber-sweep` |
-| whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR | +0.05 dB (twin 19.00 dB, chain 19.05 dB) | 1.0 dB | `ber-sweep-16qam` |
+| whole-chain penalty against the float twin at BER 1e-3, QPSK, each point acquiring from reset at its own SNR | -0.19 dB (twin 10.82 dB, chain 10.63 dB; one seed of 3 lost lock at 10.5 dB) | 0.5 dB | `ber-sweep` |
+| whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR | +0.21 dB (twin 19.00 dB, chain 19.21 dB; one seed of 2 lost lock at 19.0 dB) | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
 | acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
 | the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB), run before the 16QAM bring-up lowered the reopen threshold | every seed | `acq-sweep-16qam` |
