@@ -2,9 +2,11 @@ Layout and netlist checks
 =========================
 
 The small build (P = 32) is laid out unit by unit on ASAP7 with the stock
-OpenROAD flow scripts. Each unit starts from its own synthesized netlist and
+OpenROAD flow scripts. A unit that is too large for one layout on this machine
+is laid out at a smaller P that it supports, or by its sub-modules (see
+Blocks). Each block starts from its own synthesized netlist and
 shares one configuration (``syn/pnr/config.mk``) and one SDC
-(``syn/pnr/svl_pnr.sdc``) with every other unit. The routed netlist of each
+(``syn/pnr/svl_pnr.sdc``) with every other block. The routed netlist of each
 unit is then checked for equivalence with its RTL, and the netlists of the units that drive
 the top's control outputs are simulated from an unknown start through reset.
 The tools behind each step are listed in ``tools/README.rst``.
@@ -33,7 +35,10 @@ Flow
    * - all four for one unit
      - ``make pnr-unit UNIT=<module> P=<n>``
      -
-   * - all four for every unit in ``PNR_UNITS``
+   * - all four for one row of ``syn/pnr/runs.tsv``
+     - ``make pnr-unit RUN=<run>`` (also for each step above)
+     - ``$(BUILD)/pnr/<run>/``
+   * - all four for every row of ``syn/pnr/runs.tsv``
      - ``make pnr``
      -
 
@@ -70,6 +75,69 @@ one track apart because the ports of most units are several thousand bits
 wide (5,234 for ``svl_ebuf``) and the default of two tracks made the die
 size depend on the pins rather than on the cells.
 
+Blocks
+------
+
+``syn/pnr/runs.tsv`` holds one row per block that ``make pnr`` lays out: the
+run name, the module and its parameters. A unit is laid out whole at P = 32
+where one layout fits this machine. We take a layout to fit when it needs
+under 9 GB and about 30 minutes on four cores, which holds up to about 200,000
+cells. Past 40,000 cells a unit may instead be laid out at a smaller P that
+its parameter rules allow, or by its sub-modules at the parameters they have
+in the small build. A sub-module whose copies are identical across lanes,
+bins or output symbols is laid out with fewer copies where it is still too
+large.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - laid out as
+     - reason
+   * - ``svl_cpr_loop``, ``svl_interp``, ``svl_ebuf``, ``svl_regs``,
+       ``svl_mon``, ``svl_pilot``, ``svl_demap``, ``svl_tloop``
+     - whole, P = 32
+     - laid out before the limit above was set, see Results
+   * - ``svl_foe``
+     - whole, P = 8
+     - 338,501 cells at P = 32. The unit has no rule on P, and its lanes
+       differ only in their place in the block, so P = 8 keeps every path
+       but the depth of the sum over the lanes.
+   * - ``svl_fe``
+     - ``svl_fe_iq``, ``svl_fe_agc``, ``svl_fe_los``, ``svl_fe_frac``,
+       ``svl_fe_dc``, each at P = 32
+     - the unit takes P = 32 or 96 only (``a_build``), and its sub-modules
+       alone add up to 556,115 cells at P = 32
+   * - ``svl_cd``
+     - ``svl_cd_section`` in its eight forms (forward and inverse, groups of
+       128, 32, 8 and 2 points), ``svl_cd_bfp`` and ``svl_cd_coef`` at
+       N = 128, and ``svl_cd_cmul`` at N = 32
+     - the unit takes P = 32 or 96 only and its transform N = 128 or 256.
+       At N = 128 the forward transform is 437,798 cells and the inverse
+       398,848 (sum of their sections and normalizers). ``svl_cd_cmul`` is
+       310,186 cells at N = 128. Its bins are identical, so N = 32
+       (77,472 cells) keeps every path but the fan-out of the shared
+       exponent.
+   * - ``svl_eq``
+     - ``svl_eq_grad``, ``svl_eq_stat``, ``svl_eq_adapt`` and
+       ``svl_eq_centroid`` at P = 32, and ``svl_eq_fir`` at four symbols
+       (``SYMS`` = 4)
+     - ``svl_eq_stat`` needs P of at least 32 (``a_lanes_fit``). One lane
+       group of the filter (16 symbols, two groups per butterfly output in
+       the small build) is 575,643 cells. Its symbols are identical,
+       so four symbols (149,695 cells) keep every path of the filter but the
+       fan-out of the taps.
+   * - ``svl_cpr``
+     - ``svl_cpr_rotate``, ``svl_cpr_vv`` and ``svl_cpr_dpll`` at P = 32
+     - the V&V window needs P of at least 32 (``a_lanes``), and the unit is
+       about one million cells at P = 32
+
+A layout by sub-modules leaves out the logic of the unit that lies outside
+them: the pipeline registers of the side band in every unit, the input
+widening and output reordering of ``svl_cd``, the delay line of ``svl_eq``
+and the polar CORDICs of ``svl_cpr``. These are registers, wiring and, in
+``svl_cpr``, a CORDIC that ``svl_cpr_vv`` also holds.
+
 Constraints
 -----------
 
@@ -88,7 +156,7 @@ There is no other timing exception.
 Pass criteria
 -------------
 
-A unit passes when all of the following hold in its final reports:
+A block passes when all of the following hold in its final reports:
 
 - every signal net is routed,
 - the detailed router reports no DRC violation,
@@ -250,6 +318,70 @@ slack and the total negative slack in picoseconds.
 The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
 and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
 equivalence check of these three took under 7 minutes.
+
+Reduced sizes and sub-modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of the units that are laid out at a smaller P or by their
+sub-modules (see Blocks) ran with ``make pnr-synth``, ``pnr-layout`` and
+``pnr-check``, each with ``RUN=<run>``, one at a time on four cores, while
+the machine was shared with other jobs. Each row names the RTL commit of the
+block. The blocks from another branch ran on a checkout of that commit with
+the layout files of this one. The ``svl_eq`` blocks come from ``807081d``,
+where the filter is built in lane groups (``SYMS``), and the ``svl_cpr``
+blocks from ``c2efcfa``. The sources of ``svl_cpr_rotate`` and
+``svl_cpr_vv`` are the same up to ``8264244``. Time is the sum of the
+flow steps and memory is the peak of any one step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells (synthesis)
+     - cells (routed)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - time, memory
+   * - ``svl_foe``, P = 8 (``f75e872``)
+     - 99,252
+     - 106,902
+     - 31,674 um²
+     - +492.0 / 0
+     - +1769.8 / 0
+     - +43.4 / 0
+     - +15.9 / 0
+     - 0
+     - 0
+     - 9 min, 1.7 GB
+   * - ``svl_fe_iq``, P = 32 (``f75e872``)
+     - 105,360
+     - 126,993
+     - 34,827 um²
+     - +663.0 / 0
+     - +1636.2 / 0
+     - +46.3 / 0
+     - +26.1 / 0
+     - 0
+     - 0
+     - 13 min, 2.0 GB
+   * - ``svl_cpr_rotate``, P = 32 (``c2efcfa``)
+     - 136,780
+     - 161,572
+     - 45,815 um²
+     - +523.5 / 0
+     - +1602.3 / 0
+     - +44.2 / 0
+     - +13.9 / 0
+     - 0
+     - 0
+     - 8 min, 2.2 GB
+
+
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
