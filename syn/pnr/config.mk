@@ -33,6 +33,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(PNR_SOURCE_DIR)/hold_repair.tcl
 
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(PNR_SOURCE_DIR)/signoff.tcl
