@@ -69,11 +69,23 @@ Settings
      - one track
    * - repair targets
      - every failing end point, hold margin 5 ps
+   * - second hold pass after the clock tree
+     - no limit on the buffers it adds (``syn/pnr/hold_repair.tcl``)
 
 The macros have one Liberty view, which both corners read. Pins are placed
 one track apart because the ports of most units are several thousand bits
 wide (5,234 for ``svl_ebuf``) and the default of two tracks made the die
 size depend on the pins rather than on the cells.
+
+An input that feeds a register directly meets the whole clock insertion
+delay (about 200 ps at WC) against its minimum input delay of 100 ps, so each
+such register needs hold buffers. The repair after the clock tree stops at a
+number of buffers set by the size of the design, and in ``svl_cd_bfp``, where
+most of the 8,972 registers take an input directly, that left hold at WC
+short by 106.2 ps. The second hold pass adds buffers until every hold check
+is met, and it changes nothing in a block where they already are after the
+flow's own repair. It was added during the layout of the sub-modules, and
+Results says which blocks ran with it.
 
 Blocks
 ------
@@ -81,12 +93,14 @@ Blocks
 ``syn/pnr/runs.tsv`` holds one row per block that ``make pnr`` lays out: the
 run name, the module and its parameters. A unit is laid out whole at P = 32
 where one layout fits this machine. We take a layout to fit when it needs
-under 9 GB and about 30 minutes on four cores, which holds up to about 200,000
-cells. Past 40,000 cells a unit may instead be laid out at a smaller P that
-its parameter rules allow, or by its sub-modules at the parameters they have
-in the small build. A sub-module whose copies are identical across lanes,
-bins or output symbols is laid out with fewer copies where it is still too
-large.
+under 9 GB and about 30 minutes on four cores. Past 40,000 cells a unit may
+instead be laid out at a smaller P that its parameter rules allow, or by its
+sub-modules at the parameters they have in the small build. A sub-module
+whose copies are identical across lanes, bins or output symbols is laid out
+with fewer copies where it is still too large. A smaller size counts only where
+the RTL's own parameter checks accept it. Synthesis does not run these
+checks, so each reduced size was elaborated by hand in the simulator, where a
+failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +111,8 @@ large.
    * - ``svl_cpr_loop``, ``svl_interp``, ``svl_ebuf``, ``svl_regs``,
        ``svl_mon``, ``svl_pilot``, ``svl_demap``, ``svl_tloop``
      - whole, P = 32
-     - laid out before the limit above was set, see Results
+     - one layout each. ``svl_interp`` took 70 minutes, past the limit
+       above, and stays whole because the NCO loop closes inside it.
    * - ``svl_foe``
      - whole, P = 8
      - 338,501 cells at P = 32. The unit has no rule on P, and its lanes
@@ -110,19 +125,25 @@ large.
        alone add up to 556,115 cells at P = 32
    * - ``svl_cd``
      - ``svl_cd_section`` in its eight forms (forward and inverse, groups of
-       128, 32, 8 and 2 points), ``svl_cd_bfp`` and ``svl_cd_coef`` at
-       N = 128, and ``svl_cd_cmul`` at N = 32
+       128, 32, 8 and 2 points) and ``svl_cd_bfp`` at N = 128,
+       ``svl_cd_coef`` at N = 128 with two copies, and ``svl_cd_cmul`` at
+       N = 32
      - the unit takes P = 32 or 96 only and its transform N = 128 or 256.
        At N = 128 the forward transform is 437,798 cells and the inverse
        398,848 (sum of their sections and normalizers). ``svl_cd_cmul`` is
        310,186 cells at N = 128. Its bins are identical, so N = 32
        (77,472 cells) keeps every path but the fan-out of the shared
-       exponent.
+       exponent. With the four copies of the unit, ``svl_cd_coef`` has
+       16,464 ports, more than the 13,424 pin positions on the edge of its
+       die. The copies are equal registers (``a_copies_equal``), so two
+       copies keep every path but the fan-out of the write data.
    * - ``svl_eq``
      - ``svl_eq_grad``, ``svl_eq_stat``, ``svl_eq_adapt`` and
        ``svl_eq_centroid`` at P = 32, and ``svl_eq_fir`` at four symbols
        (``SYMS`` = 4)
-     - ``svl_eq_stat`` needs P of at least 32 (``a_lanes_fit``). One lane
+     - ``svl_eq_stat`` needs P of at least 32 (``a_lanes_fit``), and the
+       unit is 2,992,777 cells at P = 32 (``make synth-unit UNIT=svl_eq P=32``
+       on ``807081d``). One lane
        group of the filter (16 symbols, two groups per butterfly output in
        the small build) is 575,643 cells. Its symbols are identical,
        so four symbols (149,695 cells) keep every path of the filter but the
@@ -130,13 +151,12 @@ large.
    * - ``svl_cpr``
      - ``svl_cpr_rotate``, ``svl_cpr_vv`` and ``svl_cpr_dpll`` at P = 32
      - the V&V window needs P of at least 32 (``a_lanes``), and the unit is
-       about one million cells at P = 32
+       about one million cells at P = 32 (``doc/timing.rst``)
 
 A layout by sub-modules leaves out the logic of the unit that lies outside
 them: the pipeline registers of the side band in every unit, the input
 widening and output reordering of ``svl_cd``, the delay line of ``svl_eq``
-and the polar CORDICs of ``svl_cpr``. These are registers, wiring and, in
-``svl_cpr``, a CORDIC that ``svl_cpr_vv`` also holds.
+and the polar CORDIC of each lane of ``svl_cpr``.
 
 Constraints
 -----------
@@ -329,8 +349,11 @@ the machine was shared with other jobs. Each row names the RTL commit of the
 block. The blocks from another branch ran on a checkout of that commit with
 the layout files of this one. The ``svl_eq`` blocks come from ``807081d``,
 where the filter is built in lane groups (``SYMS``), and the ``svl_cpr``
-blocks from ``c2efcfa``. The sources of ``svl_cpr_rotate`` and
-``svl_cpr_vv`` are the same up to ``8264244``. Time is the sum of the
+blocks from the carrier recovery branch. The sources of ``svl_cpr_rotate``
+and ``svl_cpr_vv`` are the same from ``c2efcfa`` up to ``5c98c20``.
+``svl_cpr_dpll`` was laid out from ``fb1c673`` with the same configuration and
+SDC, from a netlist synthesized for a period of 2,750 ps (``SYNTH_PERIOD``).
+Its frequency aid changed after that commit (``e4a0068``). Time is the sum of the
 flow steps and memory is the peak of any one step.
 
 .. list-table::
@@ -369,6 +392,127 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 13 min, 2.0 GB
+   * - ``svl_fe_agc``, P = 32 (``f75e872``)
+     - 66,631
+     - 73,349
+     - 21,818 um²
+     - +586.9 / 0
+     - +1596.2 / 0
+     - +56.0 / 0
+     - +24.4 / 0
+     - 0
+     - 0
+     - 2 min, 1.3 GB
+   * - ``svl_fe_los``, P = 32 (``f75e872``)
+     - 40,409
+     - 44,762
+     - 13,306 um²
+     - +1350.0 / 0
+     - +1959.0 / 0
+     - +42.7 / 0
+     - +21.6 / 0
+     - 0
+     - 0
+     - 1 min, 0.8 GB
+   * - ``svl_fe_frac``, P = 32 (``f75e872``)
+     - 38,632
+     - 43,021
+     - 12,717 um²
+     - +944.4 / 0
+     - +1758.8 / 0
+     - +66.9 / 0
+     - +41.4 / 0
+     - 0
+     - 0
+     - 1 min, 0.9 GB
+   * - ``svl_fe_dc``, P = 32 (``f75e872``)
+     - 4,299
+     - 5,829
+     - 1,782 um²
+     - +1552.3 / 0
+     - +2110.5 / 0
+     - +43.1 / 0
+     - +22.8 / 0
+     - 0
+     - 0
+     - 0 min, 0.4 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 32, INVERSE = 0 (``f75e872``)
+     - 95,588
+     - 135,070
+     - 34,392 um²
+     - +1098.0 / 0
+     - +1895.7 / 0
+     - +39.9 / 0
+     - +16.9 / 0
+     - 0
+     - 0
+     - 2 min, 1.7 GB
+   * - ``svl_cd_cmul``, N = 32 (``f75e872``)
+     - 77,472
+     - 97,968
+     - 25,214 um²
+     - +816.6 / 0
+     - +1705.3 / 0
+     - +53.7 / 0
+     - +18.1 / 0
+     - 0
+     - 0
+     - 2 min, 1.5 GB
+   * - ``svl_eq_fir``, SYMS = 4 (``807081d``)
+     - 149,695
+     - 176,024
+     - 49,878 um²
+     - +1139.9 / 0
+     - +2050.3 / 0
+     - +47.9 / 0
+     - +23.0 / 0
+     - 0
+     - 0
+     - 7 min, 2.7 GB
+   * - ``svl_eq_grad``, P = 32 (``807081d``)
+     - 271,572
+     - 319,805
+     - 90,172 um²
+     - +1260.7 / 0
+     - +1983.6 / 0
+     - +47.7 / 0
+     - +19.6 / 0
+     - 0
+     - 0
+     - 10 min, 4.8 GB
+   * - ``svl_eq_stat``, P = 32 (``807081d``)
+     - 30,757
+     - 33,032
+     - 10,832 um²
+     - +1275.2 / 0
+     - +1919.8 / 0
+     - +44.8 / 0
+     - +15.1 / 0
+     - 0
+     - 0
+     - 1 min, 0.6 GB
+   * - ``svl_eq_adapt``, no parameters (``807081d``)
+     - 77,092
+     - 129,029
+     - 27,371 um²
+     - +455.8 / 0
+     - +1507.3 / 0
+     - +56.9 / 0
+     - +28.9 / 0
+     - 0
+     - 0
+     - 2 min, 1.7 GB
+   * - ``svl_eq_centroid``, no parameters (``807081d``)
+     - 22,020
+     - 23,668
+     - 7,357 um²
+     - +805.5 / 0
+     - +1689.7 / 0
+     - +49.5 / 0
+     - +31.6 / 0
+     - 0
+     - 0
+     - 1 min, 0.5 GB
    * - ``svl_cpr_rotate``, P = 32 (``c2efcfa``)
      - 136,780
      - 161,572
@@ -380,8 +524,48 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 8 min, 2.2 GB
+   * - ``svl_cpr_vv``, P = 32 (``c2efcfa``)
+     - 227,645
+     - 264,936
+     - 79,053 um²
+     - +537.6 / 0
+     - +1581.7 / 0
+     - +42.1 / 0
+     - +12.4 / 0
+     - 0
+     - 0
+     - 4 min, 3.5 GB
+   * - ``svl_cpr_dpll``, P = 32 (``fb1c673``)
+     - 106,213
+     - 122,196
+     - 35,495 um²
+     - +463.7 / 0
+     - +1562.7 / 0
+     - +43.3 / 0
+     - +18.2 / 0
+     - 0
+     - 0
+     - 5 min, 1.9 GB
 
+Each block in the table meets the pass criteria, with the following history.
 
+- ``svl_cd_bfp`` missed hold on its first layout, by 106.2 ps at WC and
+  24.4 ps at BC (total -123,415.2 and -21,332.1 ps), with every net routed
+  and no DRC violation. Its worst path runs from ``data_i[4435]`` straight
+  into ``data_q[4435]``. The row above is its second layout, with the second
+  hold pass of the shared configuration.
+- ``svl_cd_coef`` with four copies stopped at pin placement, with 16,464
+  ports for 13,424 positions. The row above has two copies.
+- ``svl_eq_grad``, ``svl_cd_bfp``, ``svl_cd_coef`` and the sections other
+  than the forward group of 32 ran with the second hold pass. The other rows
+  ran before it was added. Of these, the forward section of 32 and
+  ``svl_eq_adapt`` had hold ends left after the first repair behind the
+  clock tree, which the repair after global routing cleared.
+
+``svl_cpr_dpll`` belongs to the carrier recovery's own layout work and its
+row is copied from that run. ``svl_demap`` changed after its layout above
+(``e1f9d79`` on the equalizer branch, leaky averages of the noise estimator)
+and was not laid out again.
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,22 +711,26 @@ Not run
   the nets between the units, and the top-level tests read several of them
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot run those
   tests either.
-- Layout and equivalence of ``svl_fe``, ``svl_cd``, ``svl_eq``,
-  ``svl_foe``, ``svl_cpr`` as a whole and the top glue. The four largest
-  units (``svl_cd``, ``svl_eq``, ``svl_cpr`` and ``svl_fe``, 0.5 to 2.5
-  million cells) are beyond this machine for layout. ``svl_interp`` with
-  444,862 cells, the largest unit that was laid out, took 70 minutes on four
-  cores with a peak of 6.9 GB in detailed routing. ``svl_cd`` and ``svl_eq``
-  are five times larger.
-- ``svl_foe`` (338,501 cells after synthesis for layout) would fit but was
-  not reached in the time at hand. Its netlist for layout was synthesized
-  (``make pnr-synth UNIT=svl_foe P=32``) and the layout was not started.
+- Layout of ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` as whole
+  units, and of the top glue. These units are laid out by sub-modules, and
+  the logic between their sub-modules is not laid out (see Blocks).
+  ``svl_interp`` with 444,862 cells, the largest unit that was laid out
+  whole, took 70 minutes on four cores with a peak of 6.9 GB in detailed
+  routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
+- ``svl_foe`` at P = 32 (338,501 cells after synthesis for layout). It is
+  laid out at P = 8.
+- ``svl_cd_cmul`` at N = 128, ``svl_eq_fir`` at 16 symbols and
+  ``svl_cd_coef`` with four copies. They are laid out with fewer identical
+  copies (see Blocks and Results).
 
 Summary
 -------
 
-``make pnr`` lays out the small build unit by unit. ``svl_cpr_loop``,
+``make pnr`` lays out every row of ``syn/pnr/runs.tsv``. ``svl_cpr_loop``,
 ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
-``svl_demap`` and ``svl_tloop`` are laid out at P = 32, and every one of them
-meets the pass criteria. All but ``svl_interp`` are proved equal to their
-RTL. The other units are not laid out.
+``svl_demap`` and ``svl_tloop`` are laid out whole at P = 32 and
+``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
+``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
+``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
+The equivalence of each routed netlist with its RTL is given under
+Equivalence.
