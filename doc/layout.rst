@@ -436,6 +436,17 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 0 min, 0.4 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 128, INVERSE = 0 (``f75e872``)
+     - 104,167
+     - 142,673
+     - 37,661 um²
+     - +1092.5 / 0
+     - +1884.6 / 0
+     - +44.8 / 0
+     - +17.2 / 0
+     - 0
+     - 0
+     - 2 min, 1.9 GB
    * - ``svl_cd_section``, N = 128, GROUP = 32, INVERSE = 0 (``f75e872``)
      - 95,588
      - 135,070
@@ -447,6 +458,72 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 2 min, 1.7 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 8, INVERSE = 0 (``f75e872``)
+     - 63,520
+     - 101,354
+     - 22,741 um²
+     - +1206.7 / 0
+     - +1909.4 / 0
+     - +32.6 / 0
+     - +14.1 / 0
+     - 0
+     - 0
+     - 3 min, 1.3 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 128, INVERSE = 1 (``f75e872``)
+     - 104,274
+     - 140,484
+     - 37,668 um²
+     - +1085.1 / 0
+     - +1887.3 / 0
+     - +47.8 / 0
+     - +14.3 / 0
+     - 0
+     - 0
+     - 2 min, 1.8 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 32, INVERSE = 1 (``f75e872``)
+     - 95,560
+     - 129,618
+     - 34,395 um²
+     - +1078.9 / 0
+     - +1897.4 / 0
+     - +47.6 / 0
+     - +15.2 / 0
+     - 0
+     - 0
+     - 2 min, 1.7 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 8, INVERSE = 1 (``f75e872``)
+     - 63,511
+     - 87,010
+     - 22,749 um²
+     - +1222.6 / 0
+     - +1913.1 / 0
+     - +42.3 / 0
+     - +16.1 / 0
+     - 0
+     - 0
+     - 2 min, 1.2 GB
+   * - ``svl_cd_bfp``, N = 128 (``f75e872``)
+     - 39,020
+     - 77,224
+     - 13,182 um²
+     - +1687.1 / 0
+     - +2217.3 / 0
+     - +48.4 / 0
+     - +36.6 / 0
+     - 0
+     - 0
+     - 5 min, 1.0 GB
+   * - ``svl_cd_coef``, N = 128, COPIES = 2 (``f75e872``)
+     - 51,722
+     - 65,514
+     - 20,186 um²
+     - +1699.2 / 0
+     - +2127.6 / 0
+     - +66.1 / 0
+     - +42.9 / 0
+     - 0
+     - 0
+     - 3 min, 1.3 GB
    * - ``svl_cd_cmul``, N = 32 (``f75e872``)
      - 77,472
      - 97,968
@@ -548,16 +625,23 @@ flow steps and memory is the peak of any one step.
      - 5 min, 1.9 GB
 
 Each block in the table meets the pass criteria, with the following history.
+The two sections with groups of 2 points are not in it.
 
 - ``svl_cd_bfp`` missed hold on its first layout, by 106.2 ps at WC and
   24.4 ps at BC (total -123,415.2 and -21,332.1 ps), with every net routed
   and no DRC violation. Its worst path runs from ``data_i[4435]`` straight
   into ``data_q[4435]``. The row above is its second layout, with the second
-  hold pass of the shared configuration.
+  hold pass of the shared configuration, which added 17,511 hold buffers to
+  the 10,112 of the first repair.
 - ``svl_cd_coef`` with four copies stopped at pin placement, with 16,464
   ports for 13,424 positions. The row above has two copies.
-- ``svl_eq_grad``, ``svl_cd_bfp``, ``svl_cd_coef`` and the sections other
-  than the forward group of 32 ran with the second hold pass. The other rows
+- ``svl_cd_section`` with groups of 2 points, forward and inverse
+  (18,443 cells, 8,971 ports), stopped at pin placement on its first
+  layout, with 6,436 positions on the edge of its die. It was not laid out
+  a second time in the time at hand. Its ports set the die size, which the
+  shared configuration takes from the cell area alone.
+- ``svl_eq_grad``, ``svl_cd_bfp``, ``svl_cd_coef``, the inverse section of
+  32 and the sections of 128 and 8 ran with the second hold pass. The other rows
   ran before it was added. Of these, the forward section of 32 and
   ``svl_eq_adapt`` had hold ends left after the first repair behind the
   clock tree, which the repair after global routing cleared.
@@ -719,6 +803,8 @@ Not run
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
 - ``svl_foe`` at P = 32 (338,501 cells after synthesis for layout). It is
   laid out at P = 8.
+- ``svl_cd_section`` with groups of 2 points, forward and inverse. Both
+  stopped at pin placement (see Results).
 - ``svl_cd_cmul`` at N = 128, ``svl_eq_fir`` at 16 symbols and
   ``svl_cd_coef`` with four copies. They are laid out with fewer identical
   copies (see Blocks and Results).
@@ -732,5 +818,7 @@ Summary
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
 ``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
 ``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
+The two sections of ``svl_cd`` with groups of 2 points have more ports than
+their die edge holds and are not laid out.
 The equivalence of each routed netlist with its RTL is given under
 Equivalence.
