@@ -413,7 +413,7 @@ flow steps and memory is the peak of any one step.
      - +21.6 / 0
      - 0
      - 0
-     - 1 min, 0.8 GB
+     - under 2 min, 0.8 GB
    * - ``svl_fe_frac``, P = 32 (``f75e872``)
      - 38,632
      - 43,021
@@ -424,7 +424,7 @@ flow steps and memory is the peak of any one step.
      - +41.4 / 0
      - 0
      - 0
-     - 1 min, 0.9 GB
+     - under 2 min, 0.9 GB
    * - ``svl_fe_dc``, P = 32 (``f75e872``)
      - 4,299
      - 5,829
@@ -435,7 +435,7 @@ flow steps and memory is the peak of any one step.
      - +22.8 / 0
      - 0
      - 0
-     - 0 min, 0.4 GB
+     - under 2 min, 0.4 GB
    * - ``svl_cd_section``, N = 128, GROUP = 128, INVERSE = 0 (``f75e872``)
      - 104,167
      - 142,673
@@ -567,7 +567,7 @@ flow steps and memory is the peak of any one step.
      - +15.1 / 0
      - 0
      - 0
-     - 1 min, 0.6 GB
+     - under 2 min, 0.6 GB
    * - ``svl_eq_adapt``, no parameters (``807081d``)
      - 77,092
      - 129,029
@@ -589,7 +589,7 @@ flow steps and memory is the peak of any one step.
      - +31.6 / 0
      - 0
      - 0
-     - 1 min, 0.5 GB
+     - under 2 min, 0.5 GB
    * - ``svl_cpr_rotate``, P = 32 (``c2efcfa``)
      - 136,780
      - 161,572
