@@ -14,6 +14,7 @@ ifneq ($(RUN),)
 UNIT := $(call pnr_field,2)
 PNR_PARAMS := $(filter-out -,$(call pnr_field,3))
 PNR_NAME := $(RUN)
+PNR_PERIOD := $(call pnr_field,4)
 else
 PNR_PARAMS = P=$(P)
 PNR_NAME = $(UNIT)_P$(P)
@@ -45,7 +46,7 @@ pnr-synth: pnr-runs
 	$(GATESYN) tools/synth.tcl top $(UNIT) param "$(PNR_PARAMS)" filelist $(FILELIST) sdc $(SYNTH_SDC) \
 	  out $(PNR_DIR)/synth threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" dont_use "$(SYNTH_DONT_USE)" \
 	  blackbox "$(SYNTH_BLACKBOX)" stages $(PNR_DIR)/synth/stages same_polarity 1 \
-	  period "$(SYNTH_PERIOD)" \
+	  period "$(or $(SYNTH_PERIOD),$(PNR_PERIOD))" \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -40 $(PNR_DIR)/synth/synth.log; exit 1)
 	@cat $(PNR_DIR)/synth/summary.txt
 
