@@ -175,18 +175,36 @@ Slow-corner synthesis of each unit alone (figures and targets in
   need about 30 GB. The tightest rows are svl_demap (+26 ps, and +2 ps at
   P = 32) and the equalizer's filter lane group (+29 ps)
   (``doc/timing.rst``).
-- Only some units are laid out (``make pnr``), and the synthesized netlist of
-  the whole design has not been simulated. At P = 32 ``svl_cpr_loop``,
-  ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
-  ``svl_demap`` and ``svl_tloop`` are laid out and meet the pass criteria.
-  ``svl_foe`` was synthesized for layout but not laid out for lack of time,
-  and ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are too large for
-  the machine. ``doc/layout.rst`` lists the results and the checks that were
-  not run.
-- The equivalence check of the routed ``svl_interp`` gave no answer in two
-  runs (exit 2, ended once by the memory limit and once by the wall budget of
-  1800 s), so that netlist is not proved equal to its RTL
-  (``make pnr-equiv UNIT=svl_interp P=32``).
+- ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are laid out by their
+  sub-modules only (``make pnr``, ``doc/layout.rst``). Their RTL accepts no
+  smaller P that would fit one layout, and the logic between their
+  sub-modules (side pipes, the CD widening and reordering, the EQ delay line,
+  the CPR polar CORDICs) is not laid out. ``svl_cd_cmul`` (N = 32),
+  ``svl_cd_coef`` (two copies) and ``svl_eq_fir`` (``SYMS`` 4) are laid out
+  with fewer identical copies than the small build has.
+- The ``svl_cd`` transform sections with groups of two points (forward and
+  inverse, N = 128) are not laid out. Pin placement stopped with 8,971 ports
+  for 6,436 positions on a die sized from the cell area
+  (``make pnr-layout RUN=svl_cd_section_f2`` and ``RUN=svl_cd_section_i2``).
+- The second hold pass of the shared layout settings came after the first
+  layouts, and the blocks laid out before it were not laid out again. The
+  layouts of ``svl_demap`` and of ``svl_cpr_dpll`` predate the last changes
+  to their RTL (the demapper's leaky average and the aid's two-rule gate).
+- The routed netlist of ``svl_interp`` at P = 32 is not proved equal to its
+  RTL (no answer in two runs, ``make pnr-equiv UNIT=svl_interp P=32``). The
+  same RTL laid out at P = 8 is proved (``make pnr-equiv UNIT=svl_interp
+  P=8 PNR_EQUIV_WALL=5400``). The routed ``svl_eq_grad`` gave no answer
+  within 900 s, and the routed equalizer and carrier recovery sub-modules
+  other than ``svl_cpr_dpll`` were not checked (``doc/layout.rst``).
+- No top-level test runs on a netlist of the whole design. It cannot be
+  synthesized as one run on this machine, and simulating it would need 130
+  to 145 GB (17 to 19 kB a cell, measured by ``make sim-timing_gate
+  GATE_NETLIST=synth`` and ``make sim-foe_gate P=8``). Unit tests of
+  ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are not run on netlists (1.0 to
+  2.5 million cells, 17 to 48 GB). Their reset checks rest on the
+  sub-modules that drive their status (``svl_cpr_dpll``, ``svl_eq_adapt``,
+  ``svl_eq_centroid``, ``svl_cd_coef``), and their sideband pipelines are
+  not checked on a netlist.
 
 Design limits
 -------------

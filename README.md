@@ -153,18 +153,28 @@ macros in all, the carrier recovery rows again built for 2,750 ps. The
 tightest rows are `svl_demap` (+26 ps) and the equalizer's filter lane group
 (+29 ps).
 
-Layout (`make pnr`, `doc/layout.rst`) runs unit by unit at P = 32 under the
-OpenROAD flow scripts on ASAP7. `svl_cpr_loop`, `svl_interp` (with the NCO),
-`svl_ebuf` (with the write rotator), `svl_regs`, `svl_mon`, `svl_pilot`,
-`svl_demap` and `svl_tloop` are laid out with every net routed, no router DRC
-violation and positive setup and hold slack at WC and BC, and each routed
-netlist but `svl_interp`'s is proved equal to its RTL. `svl_foe` was not laid
-out for lack of time, and `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` are too
-large for this machine. The whole-design
-netlist has not been simulated (it would need about 130 GB). The synthesized
-`svl_demap` and `svl_pilot` netlists pass their unit tests, and the routed
-`svl_regs`, `svl_mon` and synthesized `svl_demap` leave reset with every
-control output known from an unknown start.
+Layout (`make pnr`, `doc/layout.rst`) runs block by block under the OpenROAD
+flow scripts on ASAP7, from one config and one SDC, with every block a row of
+`syn/pnr/runs.tsv`. `svl_interp` (with the NCO), `svl_ebuf` (with the write
+rotator), `svl_tloop`, `svl_regs`, `svl_mon`, `svl_pilot`, `svl_demap` and
+`svl_cpr_loop` are laid out whole at P = 32 and `svl_foe` at P = 8.
+`svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` accept no smaller P that would fit
+one layout, so they are laid out by their sub-modules at the small build's
+parameters, with fewer identical copies where a block repeats one slice
+(`svl_cd_cmul`, `svl_cd_coef`, `svl_eq_fir`). Every block laid out has every
+net routed, no router DRC violation and positive setup and hold slack at WC
+and BC. Two transform sections of `svl_cd` (groups of two points) stopped at
+pin placement and are not laid out, and the logic between the sub-modules of
+those four units is not laid out (known issues). The routed netlists were
+proved equal to their RTL by the equivalence checker, but for `svl_interp` at
+P = 32 (proved at P = 8 instead), `svl_eq_grad` (no answer in 900 s) and the
+blocks not yet checked that `doc/layout.rst` lists. The whole-design netlist
+has not been simulated (it would need 130 to 145 GB). The synthesized
+netlists of `svl_demap`, `svl_pilot`, `svl_fe`, `svl_foe` and the timing loop
+with its interpolator and EB pass one unit test each, and the netlists of
+every unit that drives a control output or status of the top, or of the
+sub-modules that drive it in `svl_cd`, `svl_eq` and `svl_cpr`, leave reset
+with every control output known from an unknown start.
 
 ## Known issues
 
