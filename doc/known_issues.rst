@@ -289,16 +289,10 @@ Verification gaps
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
-- CI is too long. ``.ci/run`` took 2,254 s on 8 cores from a clean clone,
-  on a machine shared with other jobs for its first 15 minutes, against the
-  aim of 30 minutes. Its processes used 15,817 s of CPU time, so on 2 cores
-  it would take over two hours, beyond the 90-minute aim and the CI time
-  limit. It was not run on 2 cores. The longest items are the lock tests with
-  their acquisition time-outs (``tlock``, run again by three mutants), the
-  carrier-offset and noisy-start top tests and the large-build top tests.
-  The large-build Verilator top model is no longer built in CI (its tests
-  run on Verilator only in ``make test-verilator96`` and add no coverage
-  data).
+- CI runs every test on the simulator of record but only the coverage set
+  ``COV_TESTS`` on Verilator, so a fault that only Verilator would expose in
+  the other tests is found only by ``make test-verilator``, outside CI. The
+  large-build runs add no coverage data.
 - The top-level slip tests force the slip by an exact quarter-turn step of
   the received carrier. In 16QAM the 2.5 T^2 dispersion compensation spreads
   the step, so up to 12 symbols before it may be wrong

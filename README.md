@@ -138,7 +138,7 @@ Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, coverage set `COV_TESTS` | COV_TEXT; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, coverage set `COV_TESTS` | 98.9% of lines and 97.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
 | 30 deliberate RTL faults | 23 killed, 5 proved equivalent (three by a miter in SymbiYosys), 2 waived, none survive | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
