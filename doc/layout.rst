@@ -764,6 +764,30 @@ checked.
      - equivalent
      - 9 min, 2.1 GB
      - ``make pnr-equiv RUN=svl_cd_section_i32``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 128, INVERSE = 0
+     - 142,673
+     - equivalent
+     - 10 min, 2.4 GB
+     - ``make pnr-equiv RUN=svl_cd_section_f128``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 8, INVERSE = 0
+     - 101,354
+     - equivalent
+     - 3 min, 1.6 GB
+     - ``make pnr-equiv RUN=svl_cd_section_f8``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 128, INVERSE = 1
+     - 140,484
+     - equivalent
+     - 9 min, 2.6 GB
+     - ``make pnr-equiv RUN=svl_cd_section_i128``
+   * - ``svl_cd_section``
+     - N = 128, GROUP = 8, INVERSE = 1
+     - 87,010
+     - equivalent
+     - 2 min, 1.7 GB
+     - ``make pnr-equiv RUN=svl_cd_section_i8``
    * - ``svl_cd_bfp``
      - N = 128
      - 77,224
