@@ -404,6 +404,18 @@ whole window, so a lost or repeated symbol also fails.
        ``SNAP_CPR`` holds the offset within 0.002/T on both polarizations (the
        testbench's own bound). The latency of a commit after lock equals
        ``LATENCY``.
+   * - ``sim-top_step``
+     - ``test_top_step_beyond_reach``, ``test_top_step_reopen``
+     - QPSK at 16 dB, P = 32, estimator and V&V off, locked at 0.001/T, then
+       a phase-continuous carrier step of 1.25 times the plain loop's reach
+       (0.00275/T). Carrier lock must fall and ``IRQ_STATUS.CPR_LOSS`` and
+       the loss count must follow, through the pilot-loss re-arm (default
+       settings) or through the reopen rule, no earlier than the reopen count
+       (``PILOT_CTRL.ERR_LIMIT`` 63, so that pilot lock holds). Both carrier
+       locks must return within 1,000 blocks of the step, and from the first
+       pilot after relock 600 beats must equal the transmitted data with
+       pilot flags, ``SNAP_CPR`` must hold the new offset within 0.0005/T
+       and the latency must equal ``LATENCY``.
    * - ``sim-top_offset_qam``
      - ``test_top_offset_16qam_positive``, ``test_top_offset_16qam_negative``
      - The 16QAM set-up of ``test_top_16qam`` with the estimator and V&V off,
