@@ -67,7 +67,12 @@ simulator of record, and the coverage set `COV_TESTS` on Verilator as well),
 every test on Verilator. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
-`tools/README.rst`. CI_TIME_TEXT
+`tools/README.rst`. `.ci/run` from a clean clone, held to two cores of an
+otherwise busy 8-core machine (`taskset`), took 3,016 s with 322 test results
+passed and 5 known failures, and its processes used 5,970 s of CPU time. On
+all eight cores of the same machine, shared with other jobs, it took 1,105 s
+and 5,660 s of CPU time. Both runs predate the top-level carrier step test
+(`top_step`, about 93 s of CPU time on the simulator of record).
 
 Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
 `make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make cpr-reach`,
