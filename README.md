@@ -31,8 +31,10 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
 - Fourth-power frequency offset estimator with feedforward derotation.
 - Carrier recovery: Viterbi-and-Viterbi (QPSK-partitioned for 16QAM) and the
   low-latency parallel second-order DPLL with a 16QAM nearest-point detector,
-  a frequency-aided pull-in with its own lock detector, a frequency that
-  saturates at +/-1/(8T), and a clear after a programmable time without lock.
+  an integral path whose block sum stays a carry-save pair into the next
+  block, a frequency-aided pull-in whose gate closes on a block average and
+  reopens only on a slow average or a loss of pilot lock, a frequency clamped
+  to +/-1/(8T), and a clear after a programmable time without lock.
 - Pilot search and lock, quadrant-slip correction, X/Y exchange and
   realignment of up to +/-2 symbols, optional differential decoding.
 - Max-log demapper for QPSK and 16QAM, pilot flags, format and pilot-lock bits
