@@ -23,24 +23,25 @@ module svl_cpr_reset_tb;
   always #1.5625 clk = ~clk;
 
   svl_cpr u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .restart_i  (1'b0),
-      .cfg_i      ('0),
-      .mod_i      (mod_e'(0)),
-      .x_i        ('0),
-      .y_i        ('0),
-      .side_i     ('0),
-      .foe_ph0_i  ('0),
-      .foe_dw_i   ('0),
-      .x_o        (x),
-      .y_o        (y),
-      .side_o     (side),
-      .err_x_o    (err_x),
-      .err_y_o    (err_y),
-      .err_side_o (err_side),
-      .err_phase_o(err_phase),
-      .stat_o     (stat)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .restart_i   (1'b0),
+      .pilot_lock_i('0),
+      .cfg_i       ('0),
+      .mod_i       (mod_e'(0)),
+      .x_i         ('0),
+      .y_i         ('0),
+      .side_i      ('0),
+      .foe_ph0_i   ('0),
+      .foe_dw_i    ('0),
+      .x_o         (x),
+      .y_o         (y),
+      .side_o      (side),
+      .err_x_o     (err_x),
+      .err_y_o     (err_y),
+      .err_side_o  (err_side),
+      .err_phase_o (err_phase),
+      .stat_o      (stat)
   );
 
   // The reset pin powers up unknown and falls before the first clock edge.

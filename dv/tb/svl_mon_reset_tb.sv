@@ -19,6 +19,8 @@ module svl_mon_reset_tb;
       .rst_ni    (rst_n),
       .restart_i (1'b0),
       .snapshot_i(1'b0),
+      .dd_en_i   (1'b0),
+      .mod_i     (mod_e'(0)),
       .fe_i      ('0),
       .tl_i      ('0),
       .eb_i      ('0),
