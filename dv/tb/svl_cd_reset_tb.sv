@@ -4,11 +4,8 @@ module svl_cd_reset_tb;
 
   parameter int P = 32;
   localparam int EP = 2 * P;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   smp_t [EP-1:0] x;
@@ -16,8 +13,6 @@ module svl_cd_reset_tb;
   side_t side;
   coef_t coef_rdata;
   logic bank_use;
-
-  always #1.5625 clk = ~clk;
 
   svl_cd u_dut (
       .clk_i       (clk),
@@ -37,21 +32,12 @@ module svl_cd_reset_tb;
       .bank_use_o  (bank_use)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({side, bank_use})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_cd: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_cd")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({side, bank_use}))
+  );
 
 endmodule

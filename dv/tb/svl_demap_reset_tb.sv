@@ -5,12 +5,9 @@ module svl_demap_reset_tb;
   localparam int P = 32;
   localparam int TDATA_W = P * 2 * LLR_SLOTS * LLR_W;
   localparam int TUSER_W = 2 * P + 4;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
 
   logic tvalid;
   logic [TDATA_W-1:0] tdata;
@@ -18,8 +15,6 @@ module svl_demap_reset_tb;
   logic out_epoch;
   logic drop;
   stat_demap_t stat;
-
-  always #1.5625 clk = ~clk;
 
   svl_demap u_dut (
       .clk_i          (clk),
@@ -42,19 +37,13 @@ module svl_demap_reset_tb;
       .stat_o         (stat)
   );
 
-  initial begin
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({tvalid, out_epoch, drop, stat})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_demap: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT         ("svl_demap"),
+      .RESET_UNKNOWN(1'b0)
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({tvalid, out_epoch, drop, stat}))
+  );
 
 endmodule

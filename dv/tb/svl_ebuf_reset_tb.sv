@@ -4,11 +4,8 @@ module svl_ebuf_reset_tb;
 
   parameter int P = 32;
   localparam int EP = 2 * P;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   smp_t [EP-1:0] x;
@@ -16,8 +13,6 @@ module svl_ebuf_reset_tb;
   side_t side;
   logic parity;
   stat_eb_t stat;
-
-  always #1.5625 clk = ~clk;
 
   svl_ebuf u_dut (
       .clk_i   (clk),
@@ -33,21 +28,12 @@ module svl_ebuf_reset_tb;
       .stat_o  (stat)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({side, parity, stat})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_ebuf: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_ebuf")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({side, parity, stat}))
+  );
 
 endmodule

@@ -3,11 +3,7 @@ module svl_eq_adapt_reset_tb;
   import svl_pkg::*;
   import svl_eq_pkg::*;
 
-  localparam int CYCLES = 64;
-
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   logic [SEQ_W-1:0] in_seq;
@@ -16,8 +12,6 @@ module svl_eq_adapt_reset_tb;
   logic gen;
   logic tap_load;
   stat_eq_t stat;
-
-  always #1.5625 clk = ~clk;
 
   svl_eq_adapt u_dut (
       .clk_i     (clk),
@@ -40,21 +34,12 @@ module svl_eq_adapt_reset_tb;
       .stat_o    (stat)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({in_seq, phase, gen, tap_load, stat})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_eq_adapt: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_eq_adapt")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({in_seq, phase, gen, tap_load, stat}))
+  );
 
 endmodule

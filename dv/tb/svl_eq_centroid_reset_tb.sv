@@ -3,17 +3,11 @@ module svl_eq_centroid_reset_tb;
   import svl_pkg::*;
   import svl_eq_pkg::*;
 
-  localparam int CYCLES = 64;
-
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   logic signed [15:0] centroid;
   logic valid;
-
-  always #1.5625 clk = ~clk;
 
   svl_eq_centroid u_dut (
       .clk_i     (clk),
@@ -25,21 +19,12 @@ module svl_eq_centroid_reset_tb;
       .valid_o   (valid)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({centroid, valid})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_eq_centroid: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_eq_centroid")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({centroid, valid}))
+  );
 
 endmodule

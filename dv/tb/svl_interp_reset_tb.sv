@@ -4,19 +4,14 @@ module svl_interp_reset_tb;
 
   parameter int P = 32;
   localparam int EP = 2 * P;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   smp_t [EP-1:0] x;
   smp_t [EP-1:0] y;
   logic skip;
   side_t side;
-
-  always #1.5625 clk = ~clk;
 
   svl_interp u_dut (
       .clk_i      (clk),
@@ -33,21 +28,12 @@ module svl_interp_reset_tb;
       .side_o     (side)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({skip, side})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_interp: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_interp")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({skip, side}))
+  );
 
 endmodule

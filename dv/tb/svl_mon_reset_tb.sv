@@ -2,17 +2,11 @@
 module svl_mon_reset_tb;
   import svl_pkg::*;
 
-  localparam int CYCLES = 64;
-
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
 
   mon_snap_t snap;
   logic [IRQ_N-1:0] irq_src;
-
-  always #1.5625 clk = ~clk;
 
   svl_mon u_dut (
       .clk_i     (clk),
@@ -35,19 +29,14 @@ module svl_mon_reset_tb;
       .irq_src_o (irq_src)
   );
 
-  initial begin
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({snap, irq_src})) begin
-        unknown_cycles++;
-        $error("unknown status output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_mon: status outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT         ("svl_mon"),
+      .KIND         ("status"),
+      .RESET_UNKNOWN(1'b0)
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({snap, irq_src}))
+  );
 
 endmodule

@@ -3,11 +3,8 @@ module svl_pilot_reset_tb;
   import svl_pkg::*;
 
   parameter int P = 32;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   sym_t [P-1:0] x;
@@ -17,8 +14,6 @@ module svl_pilot_reset_tb;
   logic [1:0] lock;
   side_t side;
   stat_pilot_t stat;
-
-  always #1.5625 clk = ~clk;
 
   svl_pilot u_dut (
       .clk_i    (clk),
@@ -37,21 +32,12 @@ module svl_pilot_reset_tb;
       .stat_o   (stat)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({flag_x, flag_y, lock, side, stat})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_pilot: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_pilot")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({flag_x, flag_y, lock, side, stat}))
+  );
 
 endmodule

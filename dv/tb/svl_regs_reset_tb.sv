@@ -2,12 +2,8 @@
 module svl_regs_reset_tb;
   import svl_pkg::*;
 
-  localparam int CYCLES = 64;
-
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
 
   logic [APB_DW-1:0] prdata;
   logic pready;
@@ -23,8 +19,6 @@ module svl_regs_reset_tb;
   logic [5:0] tap_addr;
   logic snapshot;
   logic irq;
-
-  always #1.5625 clk = ~clk;
 
   svl_regs u_dut (
       .clk_i        (clk),
@@ -60,21 +54,15 @@ module svl_regs_reset_tb;
       .irq_o        (irq)
   );
 
-  initial begin
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown(
-              {pready, pslverr, irq, cfg, epoch, restart, coef_we, coef_bank, tap_snap, snapshot}
-          )) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_regs: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT         ("svl_regs"),
+      .RESET_UNKNOWN(1'b0)
+  ) u_check (
+      .clk_o(clk),
+      .rst_no(rst_n),
+      .unknown_i($isunknown(
+          {pready, pslverr, irq, cfg, epoch, restart, coef_we, coef_bank, tap_snap, snapshot}
+      ))
+  );
 
 endmodule

@@ -4,19 +4,14 @@ module svl_tloop_reset_tb;
 
   parameter int P = 32;
   localparam int EP = 2 * P;
-  localparam int CYCLES = 64;
 
-  int unknown_cycles = 0;
-
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
   logic [NCO_FRAC_W-1:0] nco_delta;
   logic nco_load;
   logic [NCO_FRAC_W:0] nco_phase;
   stat_tl_t stat;
-
-  always #1.5625 clk = ~clk;
 
   svl_tloop u_dut (
       .clk_i           (clk),
@@ -38,21 +33,12 @@ module svl_tloop_reset_tb;
       .stat_o          (stat)
   );
 
-  // The reset pin powers up unknown and falls before the first clock edge.
-  initial begin
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CYCLES) begin
-      @(negedge clk);
-      if ($isunknown({nco_delta, nco_load, nco_phase, stat})) begin
-        unknown_cycles++;
-        $error("unknown control output at %0t", $time);
-      end
-    end
-    if (unknown_cycles == 0)
-      $display("svl_tloop: control outputs known for %0d cycles after reset", CYCLES);
-    $finish;
-  end
+  svl_reset_check #(
+      .UNIT("svl_tloop")
+  ) u_check (
+      .clk_o    (clk),
+      .rst_no   (rst_n),
+      .unknown_i($isunknown({nco_delta, nco_load, nco_phase, stat}))
+  );
 
 endmodule
