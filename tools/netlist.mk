@@ -96,7 +96,8 @@ pnr-gate-list:
 # Every state element starts unknown and the testbench fails on any unknown
 # control output after reset. Only the reduced sizes set the testbench's P.
 pnr-gate-reset: pnr-gate-list
-	$(POPPY) sim -f $(BUILD)/gate/$(UNIT)_P$(P).f dv/tb/$(UNIT)_reset_tb.sv --top $(UNIT)_reset_tb \
+	$(POPPY) sim -f $(BUILD)/gate/$(UNIT)_P$(P).f dv/tb/svl_reset_check.sv dv/tb/$(UNIT)_reset_tb.sv \
+	  --top $(UNIT)_reset_tb \
 	  $(if $(filter-out 32,$(P)),-GP=$(P)) --timescale 1ns/1ps --seed $(SEED) \
 	  > $(BUILD)/gate/$(UNIT)_P$(P)_reset.log 2>&1 || \
 	  (tail -20 $(BUILD)/gate/$(UNIT)_P$(P)_reset.log; exit 1)
