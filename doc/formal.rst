@@ -145,10 +145,10 @@ inputs are free.
 Pilot lock
 ~~~~~~~~~~
 
-The proof covers one lock state machine (``svl_pilot_lock``). The checker
-finds the pilots at the tracked offset from ``pos_i``, ``spacing_i`` and the
-offset, and counts them from the block that moves the machine from SEARCH to
-VERIFY.
+The proof covers one lock state machine (``svl_pilot_lock``) with its slip
+path. The checker finds the pilots at the tracked offset from ``pos_i``,
+``spacing_i`` and the offset, and counts them from the block that moves the
+machine from SEARCH to VERIFY.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +168,23 @@ VERIFY.
    * - ``off_hot``
      - induction lemma: the one-hot copy of the offset that selects the pilots
        equals the offset
-   * - ``lock`` (cover)
-     - lock is taken
+   * - ``pend_locked``, ``pend_new``
+     - a pilot rotation is pending only while locked, and it differs from the
+       rotation in force
+   * - ``slip_pending``
+     - a slip on a valid block needs a rotation that was pending, in lock,
+       before that block
+   * - ``slip_reach``
+     - a slip reaches back at least one block and at most ``ceil(256/P)``
+       blocks
+   * - ``rotation_by_slip``
+     - in lock the rotation changes only with a slip or a change inside the
+       block
+   * - ``slip_count``
+     - the slip count rises by one for each slip and each change inside a
+       block, and saturates at 65535
+   * - ``lock``, ``slip`` (covers)
+     - lock is taken, and a slip is made in lock
 
 The harness holds spacing, lock count and error limit constant after reset
 (they change only together with a restart in ``svl_pilot``), keeps spacing
@@ -213,9 +228,10 @@ Results
    * - ``make formal-ebuf``
      - k-induction passes at depth 12, both covers reached (step 14 at most)
    * - ``make formal-regs``
-     - k-induction passes at depth 4, all three covers reached (step 5)
+     - k-induction passes at depth 4, all four covers reached (step 5)
    * - ``make formal-pilot``
-     - k-induction passes at depth 8, lock reached (step 13)
+     - k-induction passes at depth 8, lock reached (step 13) and a slip in
+       lock (step 15)
    * - ``make formal-sva``
      - the three tests pass with the checkers bound
 
