@@ -233,7 +233,9 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, RTL
      - 30 dB
      - 1 to 5
-     - 5 of 5 pass, locked 3,590 cycles after the commit
+     - 5 of 5 pass, locked 3,590 cycles after the commit, in a run before
+       the two-rule aid gate. The test's 16QAM writes leave out the
+       ``CPR_REOPEN`` write of the small build
    * - ``startup-16qam96``
      - P = 96, chain model
      - 30 dB
@@ -246,15 +248,18 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 11.4 dB
      - 1 to 5
-     - 4 of 5 usable (decision SNR 10.63 to 10.98 dB, BER 4.3e-4 to
-       7.8e-4). Seed 3 locks only at cycle 3,016, after a timing time-out,
-       and loses lock twice.
+     - 4 of 5 usable. Seed 3 finds pilot lock only at cycle 3,885 of
+       4,000, after a timing time-out at cycle 1,193. Before the two-rule
+       aid gate the usable seeds reached a decision SNR of 10.63 to 10.98 dB
+       and a BER of 4.3e-4 to 7.8e-4
    * - ``startup-ber-16qam``
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
-     - 4 of 5 usable (decision SNR 17.06 to 17.16 dB, BER 8.3e-4 to
-       1.0e-3). Seed 4 never reaches pilot lock.
+     - 2 of 5 usable with the reopen threshold of 512 of the bring-up.
+       The carrier loops of seeds 1, 2 and 5 never lock. Before the two-rule
+       aid gate 4 of 5 were usable (decision SNR 17.06 to 17.16 dB, BER
+       8.3e-4 to 1.0e-3)
 
 Every run includes the CPR frequency aid and the timing acquisition time-out.
 The RTL runs, the two runs at the SNR of BER 1e-3, seed 16 of
