@@ -393,7 +393,7 @@ them without adding them to the total.
 
 A row can name its own build period in a seventh field of the plan, which
 ``make synth`` passes to synthesis as ``SYNTH_PERIOD`` does. The rows of
-``svl_cpr`` at P = 96 are built for 2,750 ps, because built for the clock
+``svl_cpr`` are built for 2,750 ps in both builds, because built for the clock
 synthesis leaves long ripple chains in that unit, which its own report then
 times late (see Carrier recovery with the integral pair). The clock and the
 constraints are unchanged, so every report still times against 3,125 ps.
