@@ -59,12 +59,12 @@ or a run that does not start leaves the row failing.
 Miter proofs
 ~~~~~~~~~~~~
 
-``formal/mutants/<module>_miter.sv`` holds the unmutated module as ``u_gold``
-and the mutated copy as ``u_mutant``, both driven by the same inputs, and
-asserts that every output is equal in every cycle from reset.
-``dv/mutants/miter.py`` writes the mutated copy under the name
-``<module>_mutant`` and runs SymbiYosys (``smtbmc`` with bitwuzla) on it.
-``make formal-mutants`` runs these rows alone.
+The miter holds the unmutated module as ``u_gold`` and the mutated copy as
+``u_mutant``, both driven by the same inputs, and asserts that every output is
+equal in every cycle from reset. ``dv/mutants/miter.py`` writes the mutated
+copy under the name ``<module>_mutant`` and the miter itself, with the ports
+of the module's flattened netlist, and runs SymbiYosys (``smtbmc`` with
+bitwuzla) on it. ``make formal-mutants`` runs these rows alone.
 
 Output equality alone is not inductive, because a register inside the module
 can differ between the copies for many cycles before an output shows it. The
@@ -74,8 +74,9 @@ register bit equal in both copies, under the first name that holds it. A
 register bit without a name would be neither compared nor assumed equal at
 power-up, which can only make the induction fail. The row in
 ``equivalent.tsv`` names the registers that may differ. They are left
-out of that list, and the miter states their own invariants instead, each
-one asserted and so proved with the rest:
+out of that list, and ``formal/mutants/<module>_invariants.svh``, which the
+miter includes, states their own invariants instead, each one asserted and so
+proved with the rest:
 
 .. list-table::
    :header-rows: 1

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
 """Miter proofs of surviving mutants with SymbiYosys.
 
-The miter in formal/mutants/<module>_miter.sv holds the unmutated module as u_gold
-and the mutated copy as u_mutant, with the same inputs, and asserts equal outputs
-from reset. Its induction is closed by register correspondence: every register of
-the module is asserted equal in both copies, except the registers that the row
-names as free, for which the miter states its own conditional invariants. The
-correspondence list is written here from the module's flattened netlist, so it
-follows the RTL without edits.
+The miter holds the unmutated module as u_gold and the mutated copy as u_mutant,
+with the same inputs, and asserts equal outputs from reset. Its induction is
+closed by register correspondence: every register of the module is asserted
+equal in both copies, except the registers that the row names as free, for which
+formal/mutants/<module>_invariants.svh states conditional invariants. The miter's
+ports and the correspondence list are written here from the module's flattened
+netlist, so they follow the RTL without edits.
 """
 import json
 import re
@@ -103,6 +103,64 @@ def write_correspondence(path, regs):
     Path(path).write_text("\n".join(lines))
 
 
+# Both copies start in reset, and a register without a reset powers up with the
+# same value in both, because the mutation does not touch it. With held_i low
+# (run task) the reset is then released for good, and with held_i high (reset
+# task) it stays asserted. A cycle in reset shows every reset register at its
+# reset value, so a trace that mixes the two only passes through states that one
+# of the tasks checks. A constant reset within each task keeps the induction fast.
+START = """  logic first;
+
+  svl_initstate u_initstate (.init_o(first));
+
+  always_comb begin
+    if (held_i) begin
+      assume (!rst_ni);
+    end else begin
+      assume (first != rst_ni);
+    end
+  end
+"""
+
+
+def write_miter(path, netlist, top, param):
+    """The miter of top and top_mutant, with the ports of the flattened netlist."""
+    ports = json.loads(Path(netlist).read_text())["modules"][top]["ports"]
+    inputs = [n for n, p in ports.items() if p["direction"] == "input"]
+    outputs = [n for n, p in ports.items() if p["direction"] == "output"]
+    params = [p.split("=") for p in param.split()]
+    passed_on = "#(" + ", ".join(f".{k}({k})" for k, _ in params) + ") " if params else ""
+
+    def vector(name):
+        width = len(ports[name]["bits"])
+        return f"logic [{width - 1}:0]" if width > 1 else "logic"
+
+    def instance(module, name, prefix):
+        connections = [f".{n}({n})" for n in inputs] + [f".{n}({prefix}_{n})" for n in outputs]
+        return [f"  {module} {passed_on}{name} ("] + [f"      {c}," for c in connections[:-1]] + \
+            [f"      {connections[-1]}", "  );", ""]
+
+    lines = [f"// Miter of {top} against a mutated copy of it, written by dv/mutants/miter.py"]
+    if params:
+        lines += [f"module {top}_miter #("]
+        lines += [f"    parameter int {k} = {v}," for k, v in params]
+        lines[-1] = lines[-1].rstrip(",")
+        lines += [") ("]
+    else:
+        lines += [f"module {top}_miter ("]
+    lines += ["    input logic held_i,  // tied off by the task"]
+    lines += [f"    input {vector(n)} {n}," for n in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+    lines += [f"  {vector(n)} gold_{n}, mutant_{n};" for n in outputs] + [""]
+    lines += instance(top, "u_gold", "gold") + instance(f"{top}_mutant", "u_mutant", "mutant")
+    lines += ["  // START", START, "  // OUTPUTS", "  always_comb begin"]
+    lines += [f"    assert (gold_{n} == mutant_{n});" for n in outputs]
+    lines += ["  end", "", "  // REGISTERS", '  `include "correspondence.svh"',
+              f'  `include "{top}_invariants.svh"', "", "endmodule", ""]
+    Path(path).write_text("\n".join(lines))
+
+
 def yosys(script, log):
     proc = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     log.write_text(proc.stdout + proc.stderr)
@@ -114,19 +172,20 @@ def prove(folder, row, mutated, top, param, free, log):
     folder.mkdir(parents=True, exist_ok=True)
     include = ROOT / "rtl" / "common"
     sources = " ".join(str(ROOT / f) for f in unit_sources(row["path"]))
-    read = f"read_slang -D SYNTHESIS -I {include} -I {folder}"
+    read = f"read_slang -D SYNTHESIS -I {include} -I {folder} -I {FORMAL}"
 
     # Correspondence from the unmutated module
     netlist = folder / "gold.json"
     if not yosys(f"{read} {sources} --top {top} -G {param}; prep -top {top}; write_json {netlist}", log):
         return False
     write_correspondence(folder / "correspondence.svh", registers(netlist, top, free))
+    write_miter(folder / f"{top}_miter.sv", netlist, top, param)
 
     # One elaboration of the miter serves both tasks
     mutant = folder / f"{top}_mutant.sv"
     mutant.write_text(re.sub(rf"^module {top}\b", f"module {top}_mutant", mutated, count=1, flags=re.M))
     if not yosys(f"read_verilog -formal {FORMAL / 'svl_initstate.v'}; "
-                 f"{read} --extern-modules {sources} {mutant} {FORMAL / f'{top}_miter.sv'} "
+                 f"{read} --extern-modules {sources} {mutant} {folder / f'{top}_miter.sv'} "
                  f"--top {top}_miter -G {param}; prep -top {top}_miter; write_rtlil {folder / 'miter.il'}", log):
         return False
 
