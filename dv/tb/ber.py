@@ -5,12 +5,14 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from chan import channel
-from model import cpr, float_chain
+from model import float_chain
 from model.chain import ChainModel, config_from_word
 from tb import check, regs
 from tb.bus import pack_struct, pkg_structs
 
 COEF_W = 16
+QAM16_FOE_WIN_LOG2 = 6  # 16QAM frequency estimate window and averaging
+QAM16_FOE_AVG_SHIFT = 5
 
 
 @dataclass
@@ -38,8 +40,8 @@ class Setting:
 
 def qam16_setting(s):
     """16QAM needs a longer blind start, a smoother frequency estimate and a narrower linewidth."""
-    return replace(s, mod="16qam", linewidth_t=5e-6, cma_x=128, cma_xy=128, foe_win_log2=6, foe_avg_shift=5,
-                   acq_snr_db=24.0, acq_blocks=2500)
+    return replace(s, mod="16qam", linewidth_t=5e-6, cma_x=128, cma_xy=128, foe_win_log2=QAM16_FOE_WIN_LOG2,
+                   foe_avg_shift=QAM16_FOE_AVG_SHIFT, acq_snr_db=24.0, acq_blocks=2500)
 
 
 def bring_up_setting(s):
@@ -57,42 +59,74 @@ def channel_config(s):
 
 
 # REGISTER BLOCK OUTPUTS
+MOD_QPSK, MOD_16QAM = 0, 1
+
 # The 16QAM detector reads a residual near a quarter turn per block at a fraction of its size, so the
 # small build's 16QAM bring-up lowers the reopen threshold (interface specification, Bring-up).
 QAM16_REOPEN_THRESH = 512
 
 
-def unit_fields(s, mod):
-    """Register reset values of every unit field, with the test's CD set, CMA lengths, format and pilot spacing.
+def bits(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def reset_fields(p):
+    """Unit fields at the register reset values of build P, decoded from the register map."""
+    word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
+    fe, tl, eq = word[regs.FE_CTRL], word[regs.TL_CTRL], word[regs.EQ_CTRL]
+    los, lock, cent = word[regs.FE_LOS], word[regs.TL_LOCK], word[regs.TL_CENT]
+    cma, conv, foe = word[regs.EQ_CMA_LEN], word[regs.EQ_CONV], word[regs.FOE_CTRL]
+    cpr, pilot, aid = word[regs.CPR_CTRL], word[regs.PILOT_CTRL], word[regs.CPR_AID]
+    reopen = word[regs.CPR_REOPEN]
+    return {
+        "fe": dict(dc_en=bits(fe, 0, 1), dc_shift=bits(fe, 4, 4), agc_en=bits(fe, 8, 1), agc_shift=bits(fe, 12, 4),
+                   agc_target=word[regs.FE_AGC_TARGET], iq_shift=bits(fe, 24, 4), los_low=bits(los, 0, 16),
+                   los_high=bits(los, 16, 16), los_hold=word[regs.FE_LOS_HOLD]),
+        "cd": dict(bypass=word[regs.CD_CTRL] & 1, bank=0),
+        "tl": dict(acq_en=bits(tl, 0, 1), acq_log2=bits(tl, 4, 4), kp_shift=bits(tl, 8, 5), ki_shift=bits(tl, 16, 5),
+                   lock_win_log2=bits(tl, 24, 4), lock_on=bits(lock, 0, 16), lock_off=bits(lock, 16, 16),
+                   cent_shift=bits(cent, 8, 5), cent_dead=bits(cent, 16, 8),
+                   acq_timeout=bits(word[regs.TL_ACQ], 0, 16)),
+        "eq": dict(freeze=bits(eq, 0, 1), dd_en=bits(eq, 1, 1), mu_cma_shift=bits(eq, 8, 5),
+                   mu_dd_shift=bits(eq, 16, 5), mu_rde_shift=bits(eq, 24, 5), cma_x_updates=bits(cma, 0, 16),
+                   cma_xy_updates=bits(cma, 16, 16), rde_updates=word[regs.EQ_RDE_LEN],
+                   conv_thresh=bits(conv, 0, 16), conv_count=bits(conv, 16, 8), corr_thresh=word[regs.EQ_CORR]),
+        "foe": dict(en=bits(foe, 0, 1), win_log2=bits(foe, 8, 4), avg_shift=bits(foe, 16, 4)),
+        "cpr": dict(vv_en=bits(cpr, 0, 1), dpll_en=bits(cpr, 1, 1), l2=bits(cpr, 2, 1), vv_n=bits(cpr, 8, 5),
+                    kp_shift=bits(cpr, 16, 4), ki_shift=bits(cpr, 24, 5), aid_en=bits(aid, 0, 1),
+                    aid_shift=bits(aid, 4, 4), aid_count=bits(aid, 8, 8), aid_thresh=bits(aid, 16, 16),
+                    nolock_blocks=bits(word[regs.CPR_NOLOCK], 0, 16), reopen_thresh=bits(reopen, 0, 16),
+                    reopen_shift=bits(reopen, 16, 4), reopen_count=bits(reopen, 20, 12)),
+        "pilot": dict(spacing=bits(pilot, 0, 9), lock_count=bits(pilot, 12, 4), err_limit=bits(pilot, 16, 6),
+                      diff_en=bits(pilot, 24, 1)),
+        "demap": dict(noise_shift=word[regs.DEMAP_CTRL]),
+        "mod": word[regs.MODE],
+    }
+
+
+def bring_up_fields(p, mod, spacing=64):
+    """The fields after the bring-up writes of the interface specification, before the commit.
 
     16QAM ends the X-only phase after its fixed length, because its dispersion at the BER setting's SNR
     does not separate a converged output from the saddle reliably.
     """
-    small = s.p == 32
-    reset = regs.reset_values(s.p)[0]
-    reopen = reset[regs.CPR_REOPEN][0]
-    fields = {
-        "fe": dict(dc_en=1, dc_shift=4, agc_en=1, agc_target=32768, agc_shift=4, iq_shift=6, los_low=64,
-                   los_high=128, los_hold=16),
-        "cd": dict(bypass=0, bank=1),
-        "tl": dict(acq_en=1, acq_log2=7 if small else 6, kp_shift=8 if small else 11, ki_shift=7 if small else 10,
-                   lock_win_log2=7 if small else 5, lock_on=31457, lock_off=32113, cent_shift=5, cent_dead=128,
-                   acq_timeout=reset[regs.TL_ACQ][0]),
-        "eq": dict(dd_en=1, mu_cma_shift=12, mu_dd_shift=12, cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy,
-                   mu_rde_shift=13, rde_updates=s.rde, conv_thresh=4096, conv_count=8, corr_thresh=32768),
-        "foe": dict(en=1, win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift),
-        "cpr": dict(vv_en=0, vv_n=8, dpll_en=1, kp_shift=5 if small else 6, ki_shift=10, aid_en=1,
-                    aid_shift=cpr.AID_SHIFT_DEFAULT, aid_count=cpr.AID_COUNT_DEFAULT,
-                    aid_thresh=cpr.AID_THRESH_DEFAULT, nolock_blocks=cpr.NOLOCK_DEFAULT,
-                    reopen_thresh=reopen & 0xFFFF, reopen_shift=(reopen >> 16) & 0xF, reopen_count=reopen >> 20),
-        "pilot": dict(spacing=s.spacing, lock_count=4, err_limit=8),
-        "demap": dict(noise_shift=6),
-        "mod": mod,
-    }
-    if mod != 0:
+    fields = reset_fields(p)
+    fields["cd"] = dict(bypass=0, bank=1)
+    fields["pilot"]["spacing"] = spacing
+    if mod == MOD_16QAM:
+        fields["mod"] = MOD_16QAM
         fields["eq"]["conv_count"] = 0
-        if small:
+        fields["foe"].update(win_log2=QAM16_FOE_WIN_LOG2, avg_shift=QAM16_FOE_AVG_SHIFT)
+        if p == 32:
             fields["cpr"]["reopen_thresh"] = QAM16_REOPEN_THRESH
+    return fields
+
+
+def unit_fields(s, mod):
+    """Bring-up fields with the setting's blind phase lengths and frequency estimate."""
+    fields = bring_up_fields(s.p, mod, s.spacing)
+    fields["eq"].update(cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy, rde_updates=s.rde)
+    fields["foe"].update(win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift)
     return fields
 
 
@@ -127,7 +161,7 @@ def programmed_outputs(p, cd_t2, ppm, before, after, cycles):
 
 def register_outputs(s, cycles):
     """The register outputs of a sweep point: reset CD bypass and blind phases, then its own fields."""
-    mod = 0 if s.mod == "qpsk" else 1
+    mod = MOD_QPSK if s.mod == "qpsk" else MOD_16QAM
     before = unit_fields(s, mod)
     before["cd"] = dict(bypass=1, bank=0)
     before["eq"] = dict(before["eq"], cma_x_updates=256, cma_xy_updates=256)

@@ -6,66 +6,14 @@ import numpy as np
 
 from chan import channel
 from model.chain import ChainModel
-from tb import ber, check, regs
+from tb import ber, check
+from tb.ber import MOD_16QAM, MOD_QPSK, bring_up_fields, reset_fields
 
-MOD_QPSK, MOD_16QAM = 0, 1
 MEASURE = 1000  # cycles at the end of a run that must be pilot locked and are measured
 EQ_FINAL = 3  # ERR_DD on the equalizer sideband
 
 
 # REGISTER FIELDS
-def bits(word, lsb, width):
-    return (word >> lsb) & ((1 << width) - 1)
-
-
-def reset_fields(p):
-    """Unit fields at the register reset values of build P, decoded from the register map."""
-    word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
-    fe, tl, eq = word[regs.FE_CTRL], word[regs.TL_CTRL], word[regs.EQ_CTRL]
-    los, lock, cent = word[regs.FE_LOS], word[regs.TL_LOCK], word[regs.TL_CENT]
-    cma, conv, foe = word[regs.EQ_CMA_LEN], word[regs.EQ_CONV], word[regs.FOE_CTRL]
-    cpr, pilot, aid = word[regs.CPR_CTRL], word[regs.PILOT_CTRL], word[regs.CPR_AID]
-    reopen = word[regs.CPR_REOPEN]
-    return {
-        "fe": dict(dc_en=bits(fe, 0, 1), dc_shift=bits(fe, 4, 4), agc_en=bits(fe, 8, 1), agc_shift=bits(fe, 12, 4),
-                   agc_target=word[regs.FE_AGC_TARGET], iq_shift=bits(fe, 24, 4), los_low=bits(los, 0, 16),
-                   los_high=bits(los, 16, 16), los_hold=word[regs.FE_LOS_HOLD]),
-        "cd": dict(bypass=word[regs.CD_CTRL] & 1, bank=0),
-        "tl": dict(acq_en=bits(tl, 0, 1), acq_log2=bits(tl, 4, 4), kp_shift=bits(tl, 8, 5), ki_shift=bits(tl, 16, 5),
-                   lock_win_log2=bits(tl, 24, 4), lock_on=bits(lock, 0, 16), lock_off=bits(lock, 16, 16),
-                   cent_shift=bits(cent, 8, 5), cent_dead=bits(cent, 16, 8),
-                   acq_timeout=bits(word[regs.TL_ACQ], 0, 16)),
-        "eq": dict(freeze=bits(eq, 0, 1), dd_en=bits(eq, 1, 1), mu_cma_shift=bits(eq, 8, 5),
-                   mu_dd_shift=bits(eq, 16, 5), mu_rde_shift=bits(eq, 24, 5), cma_x_updates=bits(cma, 0, 16),
-                   cma_xy_updates=bits(cma, 16, 16), rde_updates=word[regs.EQ_RDE_LEN],
-                   conv_thresh=bits(conv, 0, 16), conv_count=bits(conv, 16, 8), corr_thresh=word[regs.EQ_CORR]),
-        "foe": dict(en=bits(foe, 0, 1), win_log2=bits(foe, 8, 4), avg_shift=bits(foe, 16, 4)),
-        "cpr": dict(vv_en=bits(cpr, 0, 1), dpll_en=bits(cpr, 1, 1), l2=bits(cpr, 2, 1), vv_n=bits(cpr, 8, 5),
-                    kp_shift=bits(cpr, 16, 4), ki_shift=bits(cpr, 24, 5), aid_en=bits(aid, 0, 1),
-                    aid_shift=bits(aid, 4, 4), aid_count=bits(aid, 8, 8), aid_thresh=bits(aid, 16, 16),
-                    nolock_blocks=bits(word[regs.CPR_NOLOCK], 0, 16), reopen_thresh=bits(reopen, 0, 16),
-                    reopen_shift=bits(reopen, 16, 4), reopen_count=bits(reopen, 20, 12)),
-        "pilot": dict(spacing=bits(pilot, 0, 9), lock_count=bits(pilot, 12, 4), err_limit=bits(pilot, 16, 6),
-                      diff_en=bits(pilot, 24, 1)),
-        "demap": dict(noise_shift=word[regs.DEMAP_CTRL]),
-        "mod": word[regs.MODE],
-    }
-
-
-def bring_up_fields(p, mod, spacing=64):
-    """The fields after the bring-up writes of the interface specification, before the commit."""
-    fields = reset_fields(p)
-    fields["cd"] = dict(bypass=0, bank=1)
-    fields["pilot"]["spacing"] = spacing
-    if mod == MOD_16QAM:
-        fields["mod"] = MOD_16QAM
-        fields["eq"]["conv_count"] = 0
-        fields["foe"].update(win_log2=6, avg_shift=5)
-        if p == 32:
-            fields["cpr"]["reopen_thresh"] = ber.QAM16_REOPEN_THRESH
-    return fields
-
-
 def register_outputs(p, cd_t2, ppm, fields, cycles):
     """Epoch, configuration, restart and coefficient writes per cycle, as the register block gives them.
 

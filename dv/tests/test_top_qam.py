@@ -6,13 +6,12 @@ import cocotb
 
 from chan import channel
 from tb import check, regs
-from tb.ber import align
+from tb.ber import MOD_16QAM, MOD_QPSK, QAM16_FOE_AVG_SHIFT, QAM16_FOE_WIN_LOG2, align
 from tb.scenario import locked_snapshot, program, top_p
 from tb.top_env import EpochProbe, TopEnv
 
-MOD_QPSK, MOD_16QAM = 0, 1
 FOE_CTRL = {MOD_QPSK: regs.fields(en=(1, 0), win=(4, 8), avg=(3, 16)),
-            MOD_16QAM: regs.fields(en=(1, 0), win=(6, 8), avg=(5, 16))}  # 16QAM needs the smoother estimate
+            MOD_16QAM: regs.fields(en=(1, 0), win=(QAM16_FOE_WIN_LOG2, 8), avg=(QAM16_FOE_AVG_SHIFT, 16))}
 QAM16_FOE = FOE_CTRL[MOD_16QAM]
 
 def eq_ctrl(p):
