@@ -558,7 +558,7 @@ against the latency of the register model, now 137 and 132 cycles.
    * - ``sim-top_ber``
      - 3 of 3 pass (1,873 beats bit-exact with the acquisition time-out and
        the CPR aid at their reset values; twin 1.1e-3 at 11.0 dB against
-       6.8e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.8e-4 at 20.0 dB)
+       6.8e-4 at 11.5 dB, twin 9.4e-4 at 19.0 dB against 5.5e-4 at 20.0 dB)
      - 585 s
    * - ``sim-top_qam96``
      - 2 of 2 pass (19,200 16QAM symbols per polarization equal, lock 1,776
