@@ -172,6 +172,18 @@ class TopEnv:
         assert error == 0, "pslverr in the first access after the block restarted"
         assert data == expect, f"first access read 0x{data:08X}, expected 0x{expect:08X}"
 
+    async def reset_in_traffic(self, cycles):
+        """Hold rst_ni low for cycles clocks with no handshake or transfer, then release it."""
+        dut = self.dut
+        dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            assert int(dut.m_axis_tvalid_o.value) == 0, "tvalid high in reset"
+            assert int(dut.pready_o.value) == 0, "pready high in reset"
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
     async def falling_until(self, condition, limit=64):
         """Wait for a falling edge at which condition() holds."""
         for _ in range(limit):

@@ -256,14 +256,7 @@ async def reset_and_restart(env, chan_out, s, log):
     """Reset in mid-traffic, an access in the first cycle after it, then program, relock and compare data."""
     dut = env.dut
     p = env.p
-    dut.rst_ni.value = 0
-    for _ in range(RESET_CYCLES + 2):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        assert int(dut.m_axis_tvalid_o.value) == 0, "tvalid high in reset"
-        assert int(dut.pready_o.value) == 0, "pready high in reset"
-    await RisingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
+    await env.reset_in_traffic(RESET_CYCLES + 2)
     await env.falling_until(lambda: int(dut.rst_n.value) == 1)
     await env.first_access(regs.STATUS, 0)
     assert await env.read(regs.CD_CTRL) == 1, "CD bypass not restored by the reset"

@@ -1,5 +1,4 @@
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from tb import regs
 from tb.scenario import TopSettings, bring_up, check_qpsk_stream, locked_snapshot, measure_latency, program, top_p
@@ -42,14 +41,7 @@ async def test_top_relock_and_reset(dut):
     assert after == locked_latency, f"latency {locked_latency} before the relock, {after} after"
 
     # Reset in mid-traffic: no handshake and no transfer inside it
-    dut.rst_ni.value = 0
-    for _ in range(RESET_CYCLES + 2):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        assert int(dut.m_axis_tvalid_o.value) == 0, "tvalid high in reset"
-        assert int(dut.pready_o.value) == 0, "pready high in reset"
-    await RisingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
+    await env.reset_in_traffic(RESET_CYCLES + 2)
 
     # First cycle out of reset carries an APB access
     await env.falling_until(lambda: int(dut.rst_n.value) == 1)
