@@ -157,8 +157,9 @@ Slow-corner synthesis of each unit alone (figures and targets in
   about 50 full adders from the frequency into the phase register
   (``make synth-unit UNIT=svl_cpr P=32``). Two RTL rewrites of the loop were
   tried at the plain target (-78 to -164 ps for the loop alone). The
-  bottom-up ``make synth`` has no per-row synthesis period, so it rebuilds
-  svl_cpr for the plain clock. The routed DPLL of one polarization meets
+  bottom-up ``make synth`` takes each row's build period from
+  ``syn/hierarchy.tsv``, and the svl_cpr rows of both builds are built for
+  2,750 ps. The routed DPLL of one polarization meets
   timing at WC and BC (``doc/layout.rst``).
 - svl_cpr at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. The bottom-up build times it by its V&V (+132 ps), DPLL
@@ -248,7 +249,8 @@ Design limits
   polarizations, without slope, so the timing loop cannot lock there. The
   requirement asks for a quarter symbol.
 - 16QAM needs three writes beyond the reset values (``MODE``, ``EQ_CONV`` and
-  ``FOE_CTRL``, listed under Bring-up in ``doc/interface.rst``). The reset
+  ``FOE_CTRL``), and a fourth in the small build (``CPR_REOPEN``
+  0x04090200). Bring-up in ``doc/interface.rst`` lists them. The reset
   values suit QPSK. Shorter blind phases than the reset lengths leave seed 5
   of the BER setting with an unusable equalizer, so the bring-up keeps them
   and DD-LMS starts only some 3,300 cycles after the relock (Bring-up in
