@@ -18,6 +18,10 @@ SETTLE_BLOCKS = 50  # blocks after pilot lock that the noise statistics leave ou
 MAX_EVENTS = 8
 SEGMENT = 100  # beats per decision SNR reading
 TWIN_SETTLE = 16000  # output symbols of the twin left out, its equalizer and estimator converge in them
+SLOW_SPAN = 33  # symbols in the running average that stands for the loop's own phase error
+LOCAL_HALF = 32  # symbols either side of an event in its local phase
+STEADY_SEGMENT = 800  # symbols per reading of the stepped and steady runs
+STEADY_READINGS = 10
 
 
 # CPR STATE PER BLOCK
@@ -118,6 +122,10 @@ def case_inputs(path, cycles=None, offset=None):
         case["settings"]["freq_offset"] = offset
     p, cycles = case["p"], case["cycles"]
     structs = pkg_structs()
+    bits = sum(width for _, width in structs["cfg_t"])
+    if case.get("cfg_bits") != bits:
+        raise SystemExit(f"{path}: written for a cfg_t of {case.get('cfg_bits')} bits, the package has {bits}. "
+                         "Record the run again and extract a new case file.")
     words = {int(c): int(w, 16) for c, w in case["cfg"]}
     cfgs, current = [], None
     cache = {}
@@ -143,9 +151,12 @@ def case_inputs(path, cycles=None, offset=None):
 
 
 def channel_from_case(case):
+    import dataclasses
     from tb.scenario import TopSettings, channel_config
     s = TopSettings(**case["settings"])
     cfg = channel_config(case["p"], s)
+    if case.get("freq_steps"):
+        cfg = dataclasses.replace(cfg, freq_steps=tuple(tuple(step) for step in case["freq_steps"]))
     if case.get("far_clocks") is not None:
         cfg = type(cfg)(**{**cfg.__dict__, "far_start": channel.lead_in(cfg) + case["far_clocks"] * case["p"]
                            * (1 - s.ppm * 1e-6)})
@@ -153,13 +164,18 @@ def channel_from_case(case):
 
 
 # CASE FILES
-def extract_case(record, p, settings, far_clocks, out, target):
+def extract_case(record, p, settings, far_clocks, out, target, freq_steps=None, check_from=None):
     """Write the register outputs of a recorded run and the channel that fed it into a case file."""
     from test_top_bittrue import Replay, model_inputs
     rec = Replay(record)
     lanes, epoch, _, restart, coef = model_inputs(rec, p)
     case = {"generator": f"dv/tb/cpr_event.py --extract, from the record of make {target}", "p": p,
             "cycles": len(rec), "settings": settings, "far_clocks": far_clocks}
+    if freq_steps:
+        case["freq_steps"] = freq_steps
+    if check_from is not None:
+        case["check_from"] = check_from
+    case["cfg_bits"] = sum(width for _, width in pkg_structs()["cfg_t"])
     chan_out = channel_from_case(case)
     first = np.stack([chan_out.lanes[name][0] for name in channel.LANES])
     delay = next(c for c in range(len(lanes)) if np.array_equal(lanes[c], first))
@@ -183,9 +199,33 @@ def extract_case(record, p, settings, far_clocks, out, target):
         handle.write("{\n" + ",\n".join(lines) + "\n}\n")
 
 
+# CHAIN RUN
+def run_chain(inputs, p):
+    """The chain model with the probe in place. The CPR output of every block joins the probe's row."""
+    probe = CprProbe()
+    probe.install()
+    trace = {}
+    try:
+        lanes, epoch, cfgs, restart, coef = inputs
+        result = ChainModel(p).run(lanes, epoch, cfgs, restart=restart, coef=coef, trace=trace)
+    finally:
+        probe.remove()
+    for index, out in enumerate(trace["cpr"]):
+        for pol in range(2):
+            probe.pol(pol).blocks[index]["out"] = out[pol][0] + 1j * out[pol][1]
+    return probe, trace, result
+
+
+def sent_blocks(rows, chan_out, pol, offset, p):
+    """Transmitted symbols of every global block whose output symbols all have one."""
+    return {r["g"]: chan_out.sym[pol][offset + r["g"] * p + np.arange(p)] for r in rows
+            if 0 <= offset + r["g"] * p and offset + (r["g"] + 1) * p <= chan_out.sym.shape[1]}
+
+
 # OUTPUT CHECK
-def wrong_symbols(beats, chan_out, p):
-    """Per polarization: alignment offset and the output symbols whose hard bits differ."""
+def wrong_symbols(beats, chan_out, p, check_from=None):
+    """Per polarization: alignment offset, the output symbols after pilot lock whose hard bits differ from
+    transmitted symbol `check_from` on, and those before it."""
     llr = check.decode_llr([b["tdata"] for b in beats], p).reshape(-1, 2, 4)
     lock = np.array([(b["tuser"] >> (2 * p + 2)) & 3 for b in beats])
     held = np.flatnonzero(lock != 3)
@@ -196,11 +236,13 @@ def wrong_symbols(beats, chan_out, p):
         codes = check.symbol_codes(hard[first:, pol])
         offsets = check.find_alignment(codes, check.symbol_codes(chan_out.bits[pol]))
         if len(offsets) != 1:
-            result.append((None, []))
+            result.append((None, [], []))
             continue
         offset = offsets[0] - first
         errors, _ = check.compare(hard[first:, pol], chan_out.bits[pol][:, :2], offset + first)
-        result.append((offset, [int(e) + first for e in errors]))
+        errors = [int(e) + first for e in errors]
+        start = -offset if check_from is None else check_from - offset
+        result.append((offset, [e for e in errors if e >= start], [e for e in errors if e < start]))
     return result, first
 
 
@@ -213,7 +255,9 @@ def float_loop(rows, p):
     kp = 2.0 ** -cfg["kp_shift"]
     ki = 2.0 ** -cfg["ki_shift"] * p / 2 ** m_bits
     aid = dpll_float.Aid(shift=cfg["aid_shift"], thresh=cfg["aid_thresh"] / 2 ** 20, count=cfg["aid_count"],
-                         lag=cpr.AID_DELAY, nolock=cfg["nolock_blocks"])
+                         lag=cpr.AID_DELAY, nolock=cfg["nolock_blocks"],
+                         reopen_thresh=cfg["reopen_thresh"] / 2 ** 20, reopen_shift=cfg["reopen_shift"],
+                         reopen_count=cfg["reopen_count"])
     theta = np.concatenate([np.angle(r["inputs"][0] + 1j * r["inputs"][1]) for r in rows])
     freqs, gates = [], []
     phase = dpll_float.parallel_dpll(theta, p, kp, ki, l=2 if cfg["l2"] else 1, ramp_lag=3, aid=aid,
@@ -309,6 +353,71 @@ def compare_receivers(name, chain, twin, events):
             print(f"  transmitted symbol {index}: angle chain {np.degrees(np.angle(chain_err[k] + 1)):+.1f} deg, "
                   f"twin {np.degrees(np.angle(twin_err[k] + 1)):+.1f} deg, error |{abs(chain_err[k]):.3f}| and "
                   f"|{abs(twin_err[k]):.3f}|, chain minus twin {abs(diff[k]) / rms:.2f} x rms")
+            chain_local, chain_from = event_angles(chain_err + 1, k)
+            twin_local, twin_from = event_angles(twin_err + 1, k)
+            print(f"  local phase chain {chain_local:+.2f} deg, twin {twin_local:+.2f} deg, symbol from it chain "
+                  f"{chain_from:+.2f} deg, twin {twin_from:+.2f} deg")
+
+
+# STEADY RUN
+def steady_inputs(case, inputs):
+    """The case's inputs on a channel that has the frequency after its step from the start, with the phase
+    moved so that every ADC code from the step on equals that of the stepped channel."""
+    import dataclasses
+    from tb.scenario import TopSettings, channel_config
+    (when, step), = case["freq_steps"]
+    s = TopSettings(**case["settings"])
+    cfg = channel_config(case["p"], s)
+    cfg = dataclasses.replace(cfg, freq_offset=cfg.freq_offset + step, phase0=cfg.phase0 - 2 * np.pi * step * when)
+    steady = channel.run(cfg, s.blocks, seed=s.seed)
+    stepped = channel_from_case(case)
+    after = stepped.tau.reshape(s.blocks, -1)[:, 0] >= when
+    for name in channel.LANES:
+        assert np.array_equal(steady.lanes[name][after], stepped.lanes[name][after]), \
+            "steady channel differs from the stepped one after the step"
+    lanes = np.stack([steady.lanes[name] for name in channel.LANES], axis=1)
+    lanes = np.concatenate((np.zeros((case["adc_delay"], 4, 2 * case["p"]), dtype=np.int64), lanes))
+    return (lanes[:case["cycles"]],) + tuple(inputs[1:]), steady
+
+
+def slow_phase(u):
+    """Running average angle of error vectors, which follows the loop's phase error and not the noise."""
+    return np.angle(np.convolve(u, np.ones(SLOW_SPAN) / SLOW_SPAN, mode="same"))
+
+
+def without_slow_phase(u):
+    """Slow phase error RMS in degrees and the decision SNR once it is removed."""
+    slow = slow_phase(u)
+    v = (u * np.exp(-1j * slow))[SLOW_SPAN:-SLOW_SPAN]
+    v = v / np.mean(v.real)
+    return np.degrees(np.sqrt(np.mean(slow[SLOW_SPAN:-SLOW_SPAN] ** 2))), 10 * np.log10(1 / np.mean(np.abs(v - 1) ** 2))
+
+
+def event_angles(u, k):
+    """Local phase error around symbol k without it, and the symbol's angle from it, in degrees."""
+    near = np.delete(u[max(k - LOCAL_HALF, 0):k + LOCAL_HALF + 1], min(k, LOCAL_HALF))
+    local = np.angle(np.mean(near))
+    return np.degrees(local), np.degrees(np.angle(u[k] * np.exp(-1j * local)))
+
+
+def compare_steady(name, stepped, steady, events):
+    """The stepped run against the steady run on the same ADC codes, by segment and at each wrong symbol."""
+    (stepped_start, stepped_u), (steady_start, steady_u) = stepped, steady
+    first, last = max(stepped_start, steady_start), min(stepped_start + len(stepped_u), steady_start + len(steady_u))
+    a = stepped_u[first - stepped_start:last - stepped_start]
+    b = steady_u[first - steady_start:last - steady_start]
+    print(f"{name}: transmitted symbols {first} to {last - 1}, slow phase error RMS and decision SNR without it, "
+          f"stepped / steady")
+    for at in range(0, min(len(a) - STEADY_SEGMENT + 1, STEADY_READINGS * STEADY_SEGMENT), STEADY_SEGMENT):
+        pa, sa = without_slow_phase(a[at:at + STEADY_SEGMENT])
+        pb, sb = without_slow_phase(b[at:at + STEADY_SEGMENT])
+        print(f"  from {first + at}: {pa:5.2f} / {pb:5.2f} deg  {sa:6.2f} / {sb:6.2f} dB")
+    for index in events:
+        k = index - first
+        if 0 <= k < len(a):
+            (la, ea), (lb, eb) = event_angles(a, k), event_angles(b, k)
+            print(f"  transmitted symbol {index}: local phase {la:+.2f} / {lb:+.2f} deg, symbol from it "
+                  f"{ea:+.2f} / {eb:+.2f} deg")
 
 
 # REPORT
@@ -366,52 +475,57 @@ def main():
     parser.add_argument("--far-clocks", type=int, help="ADC clocks of noise before the far end, with --record")
     parser.add_argument("--extract", metavar="CASE", help="write the record's register outputs to a case file")
     parser.add_argument("--target", default="", help="make target of the record, named in the case file")
+    parser.add_argument("--freq-steps", default="[]", help="carrier frequency steps of the channel as JSON, "
+                        "[[symbol time, cycles per symbol], ...], with --record")
+    parser.add_argument("--check-from", type=int, help="first transmitted symbol whose decision is checked, "
+                        "with --record")
     parser.add_argument("--cycles", type=int, help="run a case this many cycles, longer than its record")
     parser.add_argument("--offset", type=float, help="carrier offset of the channel in place of the case's")
     parser.add_argument("--twin", action="store_true", help="also run the floating-point receiver on the channel")
+    parser.add_argument("--steady", action="store_true", help="also run the chain on a channel with the frequency "
+                        "after its one step from the start and the same ADC codes from the step on")
     args = parser.parse_args()
 
     if args.extract:
-        extract_case(args.record, args.p, json.loads(args.settings), args.far_clocks, args.extract, args.target)
+        extract_case(args.record, args.p, json.loads(args.settings), args.far_clocks, args.extract, args.target,
+                     json.loads(args.freq_steps), args.check_from)
         return
     if args.case:
         inputs, chan_out, case = case_inputs(args.case, args.cycles, args.offset)
         p = case["p"]
     else:
         p = args.p
-        case = {"settings": json.loads(args.settings), "p": p, "far_clocks": args.far_clocks}
+        case = {"settings": json.loads(args.settings), "p": p, "far_clocks": args.far_clocks,
+                "freq_steps": json.loads(args.freq_steps), "check_from": args.check_from}
         inputs = record_inputs(args.record, p)
         chan_out = channel_from_case(case)
 
-    probe = CprProbe()
-    probe.install()
-    trace = {}
-    try:
-        lanes, epoch, cfgs, restart, coef = inputs
-        result = ChainModel(p).run(lanes, epoch, cfgs, restart=restart, coef=coef, trace=trace)
-    finally:
-        probe.remove()
-    beats = result["beats"]
-    print(f"P = {p}: {len(lanes)} cycles, {len(beats)} beats, timing restarts {trace['tl']['restarts']}")
+    if args.steady and (len(case.get("freq_steps") or []) != 1 or case.get("check_from") is None):
+        parser.error("--steady needs one frequency step and a first checked symbol")
 
-    # CPR output per global block, in the order the pilot unit takes it
-    for index, out in enumerate(trace["cpr"]):
-        for pol in range(2):
-            probe.pol(pol).blocks[index]["out"] = out[pol][0] + 1j * out[pol][1]
+    probe, trace, result = run_chain(inputs, p)
+    beats = result["beats"]
+    print(f"P = {p}: {len(inputs[0])} cycles, {len(beats)} beats, timing restarts {trace['tl']['restarts']}")
     pilot_out = trace["pilot"]
-    found, first = wrong_symbols(beats, chan_out, p)
+    check_from = case.get("check_from")
+    found, first = wrong_symbols(beats, chan_out, p, check_from)
     events = []
     chain_errors = [None, None]
     print(f"pilot lock held from beat {first // p}")
-    for pol, (offset, errors) in enumerate(found):
+    unaligned = []
+    for pol, (offset, errors, earlier) in enumerate(found):
         name = "XY"[pol]
         if offset is None:
             print(f"{name}: no unique alignment")
+            unaligned.append(name)
             continue
-        print(f"{name}: output symbol i is transmitted symbol {offset} + i, {len(errors)} wrong symbols after lock")
+        since = "after lock" if check_from is None else f"from transmitted symbol {check_from}"
+        print(f"{name}: output symbol i is transmitted symbol {offset} + i, {len(errors)} wrong symbols {since}")
+        if earlier:
+            print(f"{name}: {len(earlier)} wrong symbols with pilot lock set before it, in beats {earlier[0] // p} "
+                  f"to {earlier[-1] // p}")
         rows = probe.pol(pol).blocks
-        tx = {r["g"]: chan_out.sym[pol][offset + r["g"] * p + np.arange(p)] for r in rows
-              if 0 <= offset + r["g"] * p and offset + (r["g"] + 1) * p <= chan_out.sym.shape[1]}
+        tx = sent_blocks(rows, chan_out, pol, offset, p)
 
         def rot_lanes(g):
             if g >= len(pilot_out) or g not in tx:
@@ -425,7 +539,13 @@ def main():
             return ",".join(str(v) for v in values)
 
         print(f"{name}: DPLL clears and restarts at global blocks {probe.pol(pol).clears}")
-        settled = [g for g in tx if g >= first // p + SETTLE_BLOCKS]
+        gates = [r["gate_after"] for r in rows]
+        print(f"{name}: aid gate after global blocks " + ", ".join(
+            f"{rows[b]['g']} {'on' if gates[b] else 'off'}" for b in range(1, len(rows)) if gates[b] != gates[b - 1]))
+        if check_from is None:
+            settled = [g for g in tx if g >= first // p + SETTLE_BLOCKS]
+        else:
+            settled = [g for g in tx if offset + g * p >= check_from]
         if settled:
             chain_u = error_vectors(np.concatenate([rows[g]["out"] for g in settled]),
                                     np.concatenate([tx[g] for g in settled]))
@@ -453,12 +573,35 @@ def main():
                   + " ".join("".join(str(t) for t in np.unique(turns)) for turns in twin_turns))
             events.append((pol, offset + symbol))
 
+    if args.steady:
+        print()
+        steady_in, steady_chan = steady_inputs(case, inputs)
+        steady_probe, _, steady_result = run_chain(steady_in, p)
+        steady_found, _ = wrong_symbols(steady_result["beats"], steady_chan, p, check_from)
+        for pol, (offset, errors, _) in enumerate(steady_found):
+            name = "XY"[pol]
+            if offset is None or chain_errors[pol] is None:
+                print(f"steady {name}: no unique alignment or no stepped run to compare")
+                unaligned.append(f"steady {name}")
+                continue
+            print(f"steady {name}: output symbol i is transmitted symbol {offset} + i, {len(errors)} wrong symbols "
+                  f"from transmitted symbol {check_from}")
+            rows = steady_probe.pol(pol).blocks
+            blocks = [g for g in sent_blocks(rows, steady_chan, pol, offset, p) if offset + g * p >= check_from]
+            tx = sent_blocks(rows, steady_chan, pol, offset, p)
+            steady_u = error_vectors(np.concatenate([rows[g]["out"] for g in blocks]),
+                                     np.concatenate([tx[g] for g in blocks]))
+            compare_steady(f"{name} stepped against steady", chain_errors[pol], (offset + blocks[0] * p, steady_u),
+                           [index for source, index in events if source == pol])
+
     if args.twin:
         print()
         for source, start, twin_u in twin_chain(chan_out, case):
             if chain_errors[source] is not None:
                 compare_receivers(f"{'XY'[source]} against the twin", chain_errors[source], (start, twin_u),
                                   [index for pol, index in events if pol == source])
+    if unaligned:
+        raise SystemExit(f"no unique alignment of {', '.join(unaligned)} with the transmitted stream")
 
 if __name__ == "__main__":
     main()
