@@ -14,7 +14,7 @@ top_step_record_PARAMS := P=32
 # Wrong symbols of the recorded runs on the chain model from their case files, with the loop state around
 # each one and the floating-point receiver on the same channel. The step case also runs the chain on the
 # channel that has the stepped frequency from the start, with the same ADC codes from the step on.
-# (about 10 minutes, no simulator)
+# (about 2 minutes, no simulator)
 .PHONY: cpr-event
 cpr-event:
 	PYTHONPATH=dv:dv/tests $(PYTHON) -m tb.cpr_event --case dv/tests/cases/cpr_event_offset96.json --twin
