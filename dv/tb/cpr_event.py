@@ -1,4 +1,5 @@
 import argparse
+import dataclasses
 import json
 from dataclasses import dataclass, field
 
@@ -151,7 +152,6 @@ def case_inputs(path, cycles=None, offset=None):
 
 
 def channel_from_case(case):
-    import dataclasses
     from tb.scenario import TopSettings, channel_config
     s = TopSettings(**case["settings"])
     cfg = channel_config(case["p"], s)
@@ -363,7 +363,6 @@ def compare_receivers(name, chain, twin, events):
 def steady_inputs(case, inputs):
     """The case's inputs on a channel that has the frequency after its step from the start, with the phase
     moved so that every ADC code from the step on equals that of the stepped channel."""
-    import dataclasses
     from tb.scenario import TopSettings, channel_config
     (when, step), = case["freq_steps"]
     s = TopSettings(**case["settings"])
@@ -390,7 +389,8 @@ def without_slow_phase(u):
     slow = slow_phase(u)
     v = (u * np.exp(-1j * slow))[SLOW_SPAN:-SLOW_SPAN]
     v = v / np.mean(v.real)
-    return np.degrees(np.sqrt(np.mean(slow[SLOW_SPAN:-SLOW_SPAN] ** 2))), 10 * np.log10(1 / np.mean(np.abs(v - 1) ** 2))
+    rms = np.degrees(np.sqrt(np.mean(slow[SLOW_SPAN:-SLOW_SPAN] ** 2)))
+    return rms, 10 * np.log10(1 / np.mean(np.abs(v - 1) ** 2))
 
 
 def event_angles(u, k):
@@ -403,7 +403,8 @@ def event_angles(u, k):
 def compare_steady(name, stepped, steady, events):
     """The stepped run against the steady run on the same ADC codes, by segment and at each wrong symbol."""
     (stepped_start, stepped_u), (steady_start, steady_u) = stepped, steady
-    first, last = max(stepped_start, steady_start), min(stepped_start + len(stepped_u), steady_start + len(steady_u))
+    first = max(stepped_start, steady_start)
+    last = min(stepped_start + len(stepped_u), steady_start + len(steady_u))
     a = stepped_u[first - stepped_start:last - stepped_start]
     b = steady_u[first - steady_start:last - steady_start]
     print(f"{name}: transmitted symbols {first} to {last - 1}, slow phase error RMS and decision SNR without it, "
