@@ -61,11 +61,21 @@ Failing tests
   rule drops carrier lock 536 and 546 cycles after the step and the loop
   relocks on the step 30 to 40 cycles later. One decision of the 19,181
   compared per polarization from the first pilot after relock is then wrong
-  (LLRs -1 and 22), in a run one cycle shifted on the other polarization. The
-  cause was not traced. It may be the loop still settling after the relock
-  or the lone noise errors of the next entry. The same step with the default
-  error limit relocks through the pilot-loss re-arm with no wrong symbol
-  (``test_top_step_beyond_reach``).
+  (X, 2,714 symbols into the window, LLRs -1 and 22). The run replays on the
+  chain model bit for bit (``make sim-top_step_record``), and
+  ``make cpr-event`` traces it. The carrier loop had settled: its gate closed
+  94 blocks earlier, its local phase error at the symbol is -0.3 degrees, and
+  the floating-point DPLL on the same CPR input decides the same way. The
+  equalizer had not. While the loop slipped (beats 1,441 to 1,866 on X),
+  DD-LMS adapted on wrong decisions, and from the first pilot after relock
+  the decision SNR with the loop's phase removed is 0.6 to 0.7 dB below that
+  of a run with the new frequency from the start for 1,600 symbols and
+  0.4 dB at the wrong symbol. On that steady run, with the same ADC codes
+  from the step on, the chain and the floating-point receiver both decide
+  the symbol right. The error is channel noise on a margin the equalizer had
+  not yet recovered, and the test allows no time for that recovery. The same
+  step with the default error limit relocks through the pilot-loss re-arm
+  with no wrong symbol (``test_top_step_beyond_reach``).
 - ``test_top_offset96.test_top_offset_positive_large``
   (``make sim-top_offset96``) and ``test_top_noise_start.test_top_noise_start``
   (``make sim-top_noise_start``). One symbol of the 19,200 compared on X is
@@ -248,6 +258,13 @@ Design limits
 - A DGD of half a symbol leaves the Gardner detector, summed over both
   polarizations, without slope, so the timing loop cannot lock there. The
   requirement asks for a quarter symbol.
+- An error limit that a slipping loop does not reach (``PILOT_CTRL.ERR_LIMIT``
+  63) leaves the reopen rule alone to take carrier lock down after a step
+  beyond the plain loop's reach. Until it acts, 270 to 800 blocks after the
+  step, the output is wrong while pilot lock in ``tuser`` and
+  ``STATUS.CPR_LOCK`` stay set (9,626 X and 9,714 Y symbols,
+  ``make cpr-event``). At the reset limit of 8 the pilot search drops
+  lock first and the aid is re-armed.
 - 16QAM needs three writes beyond the reset values (``MODE``, ``EQ_CONV`` and
   ``FOE_CTRL``), and a fourth in the small build (``CPR_REOPEN``
   0x04090200). Bring-up in ``doc/interface.rst`` lists them. The reset
