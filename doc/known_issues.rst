@@ -92,7 +92,14 @@ Failing tests
   error tail beyond 4.5 standard deviations is several times the Gaussian
   one. The error is channel noise, which the tests' expectation of no error
   does not allow for. No unit rule is broken. Over 375,000 symbols per
-  polarization after settling (P = 96) no error was seen at +/-0.1/T.
+  polarization after settling (P = 96) no error was seen at +/-0.1/T. The
+  large-build replay also shows two wrong Y symbols 53 and 106 beats after
+  pilot lock appears in ``tuser``, before the equalizer reaches DD-LMS, with
+  ``STATUS.CPR_LOCK_Y`` set. They lie 440 to 500 beats before the compared
+  window, and the floating-point receiver decides both right. In this run the
+  chain's decision SNR is 1.0 dB below the floating-point receiver's (13.8
+  against 14.8 dB), where ``make float-chain`` gives at most 0.42 dB at
+  P = 32 and 0.001/T.
 
 Targets and conflicts
 ---------------------

@@ -876,7 +876,7 @@ Design review findings
        ``top.eb_idle_in_window``); bit-identical comparison with forced idle
        patterns is left to the unit tests
    * - R2 500 ppm pull-in
-     - not yet covered at the top level (the top-level tests run at 300 ppm)
+     - ``test_top_gaps`` and ``test_top_slip_idle`` lock and run at 500 ppm
    * - R3 integral path timing
      - not yet covered at the top level (CPR unit test)
    * - R4 pole at -1 at Kp = 2^-4, P = 32
@@ -897,8 +897,8 @@ Design review findings
    * - R10 atomic commit with epochs
      - ``test_regs_commit`` (one-cycle switch of the whole configuration,
        commit while pending), ``test_top_qpsk`` (beat format switches at the
-       first beat of the new epoch); 16QAM data after the switch is not yet
-       compared
+       first beat of the new epoch), ``test_top_mode_switch`` (16QAM data after
+       the switch compared)
    * - R11 V&V with the estimator off
      - not yet covered at the top level
    * - R12 pilot delay and latency
@@ -915,7 +915,8 @@ Design review findings
    * - R16 integral path at l = 1
      - not yet covered at the top level
    * - R17 real square-law line at 2 samples per symbol
-     - ``test_top_qpsk`` through lock at 300 ppm; 500 ppm not yet covered
+     - ``test_top_qpsk`` through lock at 300 ppm, ``test_top_gaps`` and
+       ``test_top_slip_idle`` at 500 ppm
    * - R18 preload at odd EB parity
      - ``test_top_relock_and_reset`` relocks at whatever parity the EB has,
        ``test_tlock.test_relock_odd_parity`` places the restart so that the
