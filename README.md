@@ -95,7 +95,8 @@ large-build 16QAM run (`top_qam96_short`). Synthesis (`make synth`,
 
 Small build (P = 32) unless stated. Figures come from the runs named, on the
 simulator of record or, where stated, on a bit-true model that a test in the
-same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
+same suite shows equal to the RTL (QPSK at P = 32 by `sim-top_bittrue` and
+`sim-top_ber`, 16QAM at P = 96 up to pilot lock by `sim-top_qam_bittrue96`). `doc/targets.rst` has the full tables.
 
 | result | figure | target | make target |
 |---|---|---|---|
@@ -112,15 +113,15 @@ same suite shows equal to the RTL. `doc/targets.rst` has the full tables.
 | the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB), run before the 16QAM bring-up lowered the reopen threshold | every seed | `acq-sweep-16qam` |
 | the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
 | 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32, run before the two-rule aid gate); chain model 5 of 5 seeds usable at P = 96 | every seed | `sim-top_qam_seeds` (long), `startup-16qam96` |
-| 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs | every seed | `sim-eq45_sweep` |
+| 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs on the bit-true model, 3 of them on the RTL | every seed | `sim-eq45` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
-| ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top96`, `sim-top_frontend` |
+| ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top_reset`, `sim-top96`, `sim-top_frontend` |
 | timing recovery, 100 to 500 ppm with the jitter mask at 100 kHz, 1 MHz and 3 MHz, 200,000 symbols a seed | 5 seeds at KI_SHIFT 6: worst lock 12,512 symbols, worst RMS error 1.40% UI; at the reset KI_SHIFT 7, 5 seeds: worst lock 11,072 symbols, worst RMS error 1.09% UI; no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep` |
 | timing recovery, large build, 100, 300 and 500 ppm with the same mask, 3 seeds, 200,000 symbols a seed | worst lock 19,387 symbols, worst RMS error 0.82% UI, no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep96` |
 | timing acquisition after a start at -3 dB SNR that clears to 12 dB | locks on its own through the acquisition time-out, 42,419 (small) and 50,673 (large) symbols after the clear | | `sim-tlock`, `sim-tlock96` |
-| CD SQNR against numpy.fft, random / low level / dispersed | 53.4 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
-| CD SQNR, large build | 52.9 / 43.2 / 52.8 dB | 35 dB | `sim-cd_sqnr96` |
-| frequency estimate up to +/-0.123/T with jitter | residual at most 0.0016/T | range +/-1/(8T) | `sim-foe` |
+| CD SQNR against numpy.fft, random / low level / dispersed, worse polarization | 53.0 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
+| CD SQNR, large build | 52.8 / 43.2 / 52.7 dB | 35 dB | `sim-cd_sqnr96` |
+| frequency estimate at +/-(1/8 - 0.002)/T, 0.05/T and 0 with frequency jitter, 12 dB | worst error 0.00096/T (small), 0.00076/T (large) | 0.002/T, range +/-1/(8T) | `sim-foe_offset`, `sim-foe_offset96` |
 | DPLL capture with the frequency aid, Kp = 2^-4, Ki = 2^-7, L = 32, estimator and V&V off (bit-true model) | -0.125/T to +0.1/T at 10.51 to 10.72 dB | 0.1/T | `cpr-capture` |
 | DPLL capture at Kp = 2^-5 / large build | +/-0.125/T (+0.125/T at 15.75 dB) / +/-0.1/T | | `cpr-capture` |
 | DPLL jitter penalty against the serial model, fj = 1 MHz, Aj 0 / 25 / 50 MHz | 0.54 / 0.48 / 3.25 dB, BER 1e-3 not reached from 75 MHz | 0.3 dB | `cpr-jitter` |
@@ -145,7 +146,7 @@ Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, coverage set `COV_TESTS` | 98.9% of lines and 97.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, coverage set `COV_TESTS` | 98.9% of lines and 97.9% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
 | 30 deliberate RTL faults | 23 killed, 5 proved equivalent (three by a miter in SymbiYosys), 2 waived, none survive | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
@@ -156,7 +157,9 @@ carrier recovery does so only when synthesis aims at 2,750 ps (+152 ps at the
 3,125 ps clock, `make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750`), and
 aimed at the clock itself it misses by 317 ps (known issues). Every row of
 the bottom-up large build meets the clock, with 22,065,851 cells and 208
-macros in all, the carrier recovery rows again built for 2,750 ps. The
+macros in all, the carrier recovery rows again built for 2,750 ps. Sixteen
+of its rows predate the last change to `svl_pkg`, and `svl_eq` at P = 96 is
+judged by its sub-modules (known issues). The
 tightest rows are `svl_demap` (+26 ps) and the equalizer's filter lane group
 (+29 ps).
 
