@@ -1,3 +1,5 @@
+import dataclasses
+
 import numpy as np
 
 import cocotb
@@ -26,6 +28,15 @@ SNR_WINDOW = 64  # pilot-unit blocks before the snapshot over which R is fitted
 SYM_W = 12
 OFFSET_BOUND = 0.003  # cycles per symbol
 PPM_BOUND = 10.0
+# Loss interrupts
+IRQ_PILOT_LOSS = 1 << 1  # IRQ_STATUS and IRQ_ENABLE bits of the register document
+IRQ_TL_LOSS = 1 << 2
+IRQ_ALL = 0x1F
+ARM_WAIT = 200  # cycles after the settle; the pilot-loss source arms after 255 cycles of DD-LMS with lock held
+PILOT_FALL_LIMIT = 800  # cycles allowed from the last pilot to both tuser lock bits low
+CPR_FALL_WAIT = 64  # carrier lock falls 35 or 36 cycles after the pilot search leaves lock
+QUIET_BLOCKS = 120
+LOS_WAIT = 80  # cycles from the first quiet block; LOS rises 25 cycles after it at the reset hold of 16
 
 
 def halves(word):
@@ -189,3 +200,102 @@ async def test_top_frontend(dut):
     events = (await read_status(env))["SNAP_EVENTS"]
     assert events & 0xFF == 1, f"SNAP_EVENTS counts {events & 0xFF} LOS entries"
     assert await measure_latency(env, epochs, log) == locked_latency, "latency changed across the loss of signal"
+
+
+# LOSS INTERRUPTS
+def event_counts(snap):
+    events, cpr = snap[regs.SNAP_EVENTS], snap[regs.SNAP_CPR_LOCK]
+    return {"los": events & 0xFF, "tl": events >> 8 & 0xFF, "pilot": events >> 16 & 0xFF, "cpr": cpr >> 8 & 0xFF}
+
+
+async def loss_snapshot(env):
+    snap = await env.snapshot()
+    snap[regs.SNAP_EVENTS] = await env.read(regs.SNAP_EVENTS)
+    snap[regs.SNAP_CPR_LOCK] = await env.read(regs.SNAP_CPR_LOCK)
+    snap["counts"] = event_counts(snap)
+    return snap
+
+
+async def wait_pilot_falls(env, first_beat, limit):
+    """First beat from first_beat on whose tuser pilot lock bit is low, per polarization."""
+    shift = 2 * env.p + 2
+    start = env.cycle
+    fell = [None, None]
+    while None in fell:
+        assert env.cycle < start + limit, f"pilot lock bits still high {limit} cycles after the pilots ended: {fell}"
+        await env.clocks(8)
+        beats = env.collect()
+        for index in range(first_beat, len(beats)):
+            for pol in range(2):
+                if fell[pol] is None and not beats[index].tuser >> (shift + pol) & 1:
+                    fell[pol] = index
+    return fell
+
+
+@cocotb.test()
+async def test_top_loss_interrupts(dut):
+    """The far end stops sending pilots, then the signal goes: PILOT_LOSS, CPR_LOSS and TL_LOSS with their counts."""
+    log = dut._log
+    p = top_p(dut)
+    s = TopSettings(seed=53, cd_t2=0.0, blocks=4000, snr_db=16.0)
+    cfg = channel_config(p, s)
+    chan_out = channel.run(cfg, s.blocks, seed=s.seed)
+    # The same seed draws the same bits, noise and phases, so only the pilot symbols change
+    no_pilots = channel.run(dataclasses.replace(cfg, spacing=None), s.blocks, seed=s.seed)
+    assert not no_pilots.pilot.any(), "the channel still sends pilots"
+
+    async def setup(env, _):
+        await env.write(regs.IRQ_ENABLE, IRQ_PILOT_LOSS | IRQ_TL_LOSS)
+
+    env, _, _, _ = await bring_up(dut, s, log, chan_out=chan_out, setup=setup)
+    await env.clocks(ARM_WAIT)
+    before = await loss_snapshot(env)
+    status = await env.read(regs.STATUS)
+    assert before["tl_lock"] and all(before["pilot_lock"]), "timing or pilot lock lost before the pilots end"
+    assert status & (regs.CPR_LOCK_X | regs.CPR_LOCK_Y) == regs.CPR_LOCK_X | regs.CPR_LOCK_Y, \
+        f"carrier lock not held before the pilots end (STATUS 0x{status:02X})"
+    await env.write(regs.IRQ_STATUS, IRQ_ALL)
+    assert await env.sample(dut.irq_o) == 0, "irq_o high after every status bit was cleared"
+
+    # PILOTS END
+    first = env.block_index + 4
+    packed = list(zip(*[pack_lane_blocks(no_pilots.lanes[lane]) for lane in LANES]))
+    env.blocks[first:] = packed[first:]
+    first_beat = len(env.collect())
+    fell = await wait_pilot_falls(env, first_beat, PILOT_FALL_LIMIT)
+    await env.clocks(CPR_FALL_WAIT)
+    after = await loss_snapshot(env)
+    irq_status = await env.read(regs.IRQ_STATUS)
+    irq_line = await env.sample(dut.irq_o)
+    log.info("pilot lock low from beats %s, IRQ_STATUS 0x%02X, irq_o %d, counts %s to %s", fell, irq_status,
+             irq_line, before["counts"], after["counts"])
+    assert irq_status & IRQ_PILOT_LOSS, f"IRQ_STATUS.PILOT_LOSS not set after both pilot locks fell ({irq_status:#04x})"
+    assert after["counts"]["pilot"] == before["counts"]["pilot"] + 2, \
+        f"pilot-lock losses {before['counts']['pilot']} to {after['counts']['pilot']} for two falls"
+    assert irq_status & regs.IRQ_CPR_LOSS, "IRQ_STATUS.CPR_LOSS not set when pilot lock fell under carrier lock"
+    assert after["counts"]["cpr"] >= before["counts"]["cpr"] + 2, \
+        f"carrier-lock losses {before['counts']['cpr']} to {after['counts']['cpr']}"
+    assert after["tl_lock"] and not irq_status & IRQ_TL_LOSS, "timing lock lost when only the pilots ended"
+    assert after["counts"]["tl"] == before["counts"]["tl"], "timing-lock loss counted when only the pilots ended"
+    assert irq_line == 1, "irq_o low with PILOT_LOSS set and enabled"
+
+    # SIGNAL GOES
+    await env.write(regs.IRQ_STATUS, IRQ_ALL)
+    quiet = pack_lane_blocks(np.random.default_rng(7).integers(-1, 2, (QUIET_BLOCKS, 2 * p)))
+    gone = env.block_index + 4
+    for k in range(QUIET_BLOCKS):
+        env.blocks[gone + k] = tuple(quiet[k] for _ in LANES)
+    await env.clocks(gone - env.block_index + LOS_WAIT)
+    status = await env.read(regs.STATUS)
+    irq_status = await env.read(regs.IRQ_STATUS)
+    lost = await loss_snapshot(env)
+    log.info("STATUS 0x%02X, IRQ_STATUS 0x%02X, counts %s", status, irq_status, lost["counts"])
+    assert status & regs.LOS, "STATUS.LOS low in the quiet blocks"
+    assert irq_status & regs.IRQ_LOS, "IRQ_STATUS.LOS not set"
+    assert irq_status & IRQ_TL_LOSS, \
+        f"IRQ_STATUS.TL_LOSS not set when LOS restarted a locked timing loop ({irq_status:#04x})"
+    assert not lost["tl_lock"], "timing lock still reported during LOS"
+    assert lost["counts"]["tl"] == after["counts"]["tl"] + 1, \
+        f"timing-lock losses {after['counts']['tl']} to {lost['counts']['tl']} for one loss"
+    assert lost["counts"]["los"] == after["counts"]["los"] + 1, "LOS entry not counted"
+    assert await env.sample(dut.irq_o) == 1, "irq_o low with TL_LOSS set and enabled"
