@@ -3,10 +3,13 @@
 
 A test named in dv/known_failures.txt is reported but does not fail the run. An
 entry written as NAME@RUN holds only for the run RUN, the make test name and so
-the folder of the results file (tlock96 for the large build of tlock). A listed
-test that passes is reported so that it can leave the list.
+the folder of the results file (tlock96 for the large build of tlock). An entry
+may give a pattern between slashes after the name; the failure message must
+then match it, so that a listed test failing for another reason still fails the
+run. A listed test that passes is reported so that it can leave the list.
 """
 import os
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -22,17 +25,41 @@ def run_name(path):
 
 
 def known_failures():
-    names = set()
+    """Listed names, each with the pattern its failure message must match (None for any)."""
+    entries = {}
     with open(KNOWN, encoding="utf-8") as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
-            if line:
-                names.add(line.split()[0])
-    return names
+            if not line:
+                continue
+            name, _, rest = line.partition(" ")
+            rest = rest.strip()
+            pattern = None
+            if rest.startswith("/"):
+                end = rest.find("/ ", 1)
+                if end < 0:
+                    end = len(rest) - 1 if rest.endswith("/") else -1
+                if end < 1:
+                    raise ValueError(f"{KNOWN}: unterminated pattern for {name}")
+                pattern = re.compile(rest[1:end])
+            entries[name] = pattern
+    return entries
 
 
-def is_known(known, name, run):
-    return name in known or f"{name}@{run}" in known
+def failure_message(case):
+    node = case.find("failure")
+    if node is None:
+        node = case.find("error")
+    return node.get("message") or node.text or ""
+
+
+def is_known(known, name, run, message=None):
+    """Listed for this run, and, where the entry has a pattern, failing with a matching message."""
+    for key in (name, f"{name}@{run}"):
+        if key in known:
+            pattern = known[key]
+            return message is None or pattern is None or bool(pattern.search(message))
+    return False
 
 
 def classify(path, known):
@@ -45,7 +72,8 @@ def classify(path, known):
         name = full_name(case)
         listed = is_known(known, name, run)
         if case.find("failure") is not None or case.find("error") is not None:
-            result["known" if listed else "failed"].append(name)
+            expected = is_known(known, name, run, failure_message(case))
+            result["known" if expected else "failed"].append(name)
         elif case.find("skipped") is not None:
             result["skipped"].append(name)
         else:
@@ -58,7 +86,7 @@ def classify(path, known):
 def main(path):
     try:
         result = classify(path, known_failures())
-    except (OSError, ET.ParseError) as err:
+    except (OSError, ET.ParseError, ValueError) as err:
         print(f"{path}: no readable results ({err})")
         return 1
     print(f"{path}: {len(result['passed'])} passed, {len(result['failed'])} failed, "
