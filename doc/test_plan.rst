@@ -161,9 +161,9 @@ whole window, so a lost or repeated symbol also fails.
      - checks
    * - ``sim-top``
      - ``test_top_qpsk``
-     - After lock, a window of output under short stalls: hard decisions equal
-       the transmitted bits of the same polarization after one alignment,
-       every LLR in slots 0 and 1 non-zero with its sign as the hard decision,
+     - After lock, a window of output under short stalls: hard decisions,
+       taken as the signs of the LLRs, equal the transmitted bits of the same
+       polarization after one alignment, every LLR in slots 0 and 1 non-zero,
        slots 2 and 3 zero, pilot flags exactly on the transmitted pilots, beat
        format QPSK. EB written minus read equals the fill, the read counter
        equals 2P per valid EB block, and every valid EB block gives one beat.
@@ -321,6 +321,11 @@ whole window, so a lost or repeated symbol also fails.
        commit while one is pending, shadow writes while pending, coefficient
        writes during a swap, bank visibility across swaps, relock alone and
        with a pending commit, the drop interrupt, its enable and W1C clear.
+   * - ``sim-regs_header``
+     - ``test_regs_header``
+     - ``sw/svl_regs.h`` compiled against the register map: offsets, control,
+       status and interrupt bits, write and read field macros, and each write
+       field written to the RTL and read back.
 
    * - ``sim-top_gaps``
      - ``test_top_gaps``
@@ -367,6 +372,14 @@ whole window, so a lost or repeated symbol also fails.
        few cycles of register delay, AGC gains held, LOS cleared after the
        signal returns, lock again without any register access, data
        equality, one LOS entry in ``SNAP_EVENTS`` and the same latency.
+   * - ``sim-top_frontend``
+     - ``test_top_loss_interrupts``
+     - After lock without dispersion, the far end stops sending pilots. Both
+       pilot lock bits fall in ``tuser``, ``IRQ_STATUS.PILOT_LOSS`` and
+       ``CPR_LOSS`` are set, ``SNAP_EVENTS`` counts two pilot-lock losses and
+       ``SNAP_CPR_LOCK`` at least two carrier-lock losses, and ``TL_LOSS``
+       stays clear. Then 120 blocks of silence: ``IRQ_STATUS.LOS`` and
+       ``TL_LOSS`` set, one timing-lock loss and one LOS entry counted.
    * - ``sim-top_acq_noisy``
      - ``test_top_acq_noisy``
      - No register write after reset, so the CD stays in bypass and the
