@@ -29,6 +29,11 @@ export PLACE_DENSITY_LB_ADDON ?= 0.15
 # units would otherwise set the die size.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# A block with more ports than the edge of its die holds is given a lower
+# utilization, which sets the die edge from the port count and the pin pitch.
+export PRE_FLOORPLAN_TCL = $(PNR_SOURCE_DIR)/pin_floorplan.tcl
+export PNR_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 5
