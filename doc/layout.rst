@@ -66,7 +66,10 @@ Settings
    * - core utilization
      - 45%, aspect ratio 1, 2 um margin
    * - pin spacing
-     - one track
+     - one track, on M4 and M5
+   * - die edge of a pin-limited block
+     - 0.01224 um per port plus 2 um, with the utilization lowered to fit
+       (``syn/pnr/pin_floorplan.tcl``)
    * - repair targets
      - every failing end point, hold margin 5 ps
    * - second hold pass after the clock tree
@@ -76,6 +79,27 @@ The macros have one Liberty view, which both corners read. Pins are placed
 one track apart because the ports of most units are several thousand bits
 wide (5,234 for ``svl_ebuf``) and the default of two tracks made the die
 size depend on the pins rather than on the cells.
+
+Some blocks still have more ports than the edge of the die that their cells
+set at 45% can hold. Before the floorplan, the shared configuration counts
+the ports of every block and compares two die edges: the one the cells give
+at the shared utilization, and the one the ports need. The second takes two
+sides of the die on each pin layer, 83.3 positions per micron of edge at the
+0.048 um pitch of M4 and M5, and asks for 2% more positions than ports plus
+1 um at each end of the edge, because the pin placer leaves the tracks next
+to a corner free (0.7 um). Where the ports need the larger edge, the
+utilization is lowered until the die has that edge. Otherwise the block keeps
+the shared utilization and its floorplan does not change.
+
+Of the rows of the run table, the rule lowers the utilization of only the two
+sections with groups of 2 points (8,971 ports) and of ``svl_cd_coef`` with
+four copies (16,464 ports). The block closest to the limit is
+``svl_cd_bfp``, whose cells give an edge of 114.8 um where its 8,971 ports
+need 111.8 um. Its floorplan was run again with the rule and gave the same
+core area (12,230.6 um²). ``svl_cpr_loop`` (6,271 ports on the current RTL)
+was checked the same way, with an edge of 112.6 um from its cells against
+78.8 um. For every other row, the edge that its ports need is at most 74%
+of the edge of its die in Results (the sections of 8 points).
 
 An input that feeds a register directly meets the whole clock insertion
 delay (about 200 ps at WC) against its minimum input delay of 100 ps, so each
