@@ -150,17 +150,19 @@ failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
    * - ``svl_cd``
      - ``svl_cd_section`` in its eight forms (forward and inverse, groups of
        128, 32, 8 and 2 points) and ``svl_cd_bfp`` at N = 128,
-       ``svl_cd_coef`` at N = 128 with two copies, and ``svl_cd_cmul`` at
-       N = 32
+       ``svl_cd_coef`` at N = 128 with two and with four copies, and
+       ``svl_cd_cmul`` at N = 32
      - the unit takes P = 32 or 96 only and its transform N = 128 or 256.
        At N = 128 the forward transform is 437,798 cells and the inverse
        398,848 (sum of their sections and normalizers). ``svl_cd_cmul`` is
        310,186 cells at N = 128. Its bins are identical, so N = 32
        (77,472 cells) keeps every path but the fan-out of the shared
        exponent. With the four copies of the unit, ``svl_cd_coef`` has
-       16,464 ports, more than the 13,424 pin positions on the edge of its
-       die. The copies are equal registers (``a_copies_equal``), so two
-       copies keep every path but the fan-out of the write data.
+       16,464 ports, more than the 13,424 pin positions on the edge of the
+       die of its cells. The copies are equal registers
+       (``a_copies_equal``), so two copies keep every path but the fan-out
+       of the write data. Four copies are laid out on a die set by the
+       ports (see Settings).
    * - ``svl_eq``
      - ``svl_eq_grad``, ``svl_eq_stat``, ``svl_eq_adapt`` and
        ``svl_eq_centroid`` at P = 32, and ``svl_eq_fir`` at four symbols
@@ -559,6 +561,39 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 2 min, 1.5 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 2, INVERSE = 0 (``e2ad887``)
+     - 18,443
+     - 41,964
+     - 12,501 um²
+     - +1597.7 / 0
+     - +2079.8 / 0
+     - +34.3 / 0
+     - +46.7 / 0
+     - 0
+     - 0
+     - under 2 min, 0.7 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 2, INVERSE = 1 (``e2ad887``)
+     - 18,443
+     - 41,964
+     - 12,501 um²
+     - +1597.7 / 0
+     - +2079.8 / 0
+     - +34.3 / 0
+     - +46.7 / 0
+     - 0
+     - 0
+     - under 2 min, 0.7 GB
+   * - ``svl_cd_coef``, N = 128, COPIES = 4 (``e2ad887``)
+     - 67,744
+     - 91,632
+     - 41,426 um²
+     - +1763.2 / 0
+     - +2162.8 / 0
+     - +76.6 / 0
+     - +42.2 / 0
+     - 0
+     - 0
+     - 5 min, 1.9 GB
    * - ``svl_eq_fir``, SYMS = 4 (``807081d``)
      - 149,695
      - 176,024
@@ -649,7 +684,6 @@ flow steps and memory is the peak of any one step.
      - 5 min, 1.9 GB
 
 Each block in the table meets the pass criteria, with the following history.
-The two sections with groups of 2 points are not in it.
 
 - ``svl_cd_bfp`` missed hold on its first layout, by 106.2 ps at WC and
   24.4 ps at BC (total -123,415.2 and -21,332.1 ps), with every net routed
@@ -657,13 +691,21 @@ The two sections with groups of 2 points are not in it.
   into ``data_q[4435]``. The row above is its second layout, with the second
   hold pass of the shared configuration, which added 17,511 hold buffers to
   the 10,112 of the first repair.
-- ``svl_cd_coef`` with four copies stopped at pin placement, with 16,464
-  ports for 13,424 positions. The row above has two copies.
+- ``svl_cd_coef`` with four copies stopped at pin placement on its first
+  layout, with 16,464 ports for 13,424 positions, and the row with two
+  copies was laid out in its place. The row with four copies is its second
+  layout, with the die edge set by its ports (see Settings). Its die of
+  203.5 um has 16,840 positions, at a utilization of 28.4%.
 - ``svl_cd_section`` with groups of 2 points, forward and inverse
   (18,443 cells, 8,971 ports), stopped at pin placement on its first
-  layout, with 6,436 positions on the edge of its die. It was not laid out
-  a second time in the time at hand. Its ports set the die size, which the
-  shared configuration takes from the cell area alone.
+  layout, with 6,436 positions on the edge of its die. The rows above are
+  its second layout, with the die edge set by its ports. Its die of
+  111.8 um has 9,196 positions, at a utilization of 21.6%. At this group
+  size the section is a radix-2 butterfly without rotation, which
+  ``INVERSE`` does not change, so both forms synthesize to the same
+  netlist and give the same layout.
+- The rows marked ``e2ad887`` ran on that commit on three cores, with the
+  second hold pass and the die rule of Settings.
 - ``svl_eq_grad``, ``svl_cd_bfp``, ``svl_cd_coef``, the inverse section of
   32 and the sections of 128 and 8 ran with the second hold pass. The other rows
   ran before it was added. Of these, the forward section of 32 and
@@ -719,8 +761,8 @@ shared machine. All but ``svl_interp`` read the layout from the build folder
 of the layout runs.
 
 The results at P = 32 are in the last column of the table above. The table
-below holds the checks of reduced sizes and sub-modules, all on the RTL of
-``f75e872`` except the last. The gradient block of ``svl_eq`` was laid out on
+below holds the checks of reduced sizes and sub-modules, on the RTL of
+``f75e872`` where no other commit is named. The gradient block of ``svl_eq`` was laid out on
 ``807081d`` and checked against that RTL with a short budget, so its routed
 netlist is not proved. The other blocks of the layout run table were not
 checked.
@@ -830,6 +872,24 @@ checked.
      - equivalent
      - 24 s, 0.8 GB
      - ``make pnr-equiv RUN=svl_cd_coef_N128_C2``
+   * - ``svl_cd_section`` (RTL of ``e2ad887``)
+     - N = 128, GROUP = 2, INVERSE = 0
+     - 41,964
+     - equivalent
+     - 16 s, 0.3 GB
+     - ``make pnr-equiv RUN=svl_cd_section_f2``
+   * - ``svl_cd_section`` (RTL of ``e2ad887``)
+     - N = 128, GROUP = 2, INVERSE = 1
+     - 41,964
+     - equivalent
+     - 17 s, 0.3 GB
+     - ``make pnr-equiv RUN=svl_cd_section_i2``
+   * - ``svl_cd_coef`` (RTL of ``e2ad887``)
+     - N = 128, COPIES = 4
+     - 91,632
+     - equivalent
+     - 54 s, 1.0 GB
+     - ``make pnr-equiv RUN=svl_cd_coef_N128``
    * - ``svl_eq_grad`` (RTL of ``807081d``)
      - P = 32
      - 319,805
@@ -1123,11 +1183,8 @@ Not run
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
 - ``svl_foe`` at P = 32 (338,501 cells after synthesis for layout). It is
   laid out at P = 8.
-- ``svl_cd_section`` with groups of 2 points, forward and inverse. Both
-  stopped at pin placement (see Results).
-- ``svl_cd_cmul`` at N = 128, ``svl_eq_fir`` at 16 symbols and
-  ``svl_cd_coef`` with four copies. They are laid out with fewer identical
-  copies (see Blocks and Results).
+- ``svl_cd_cmul`` at N = 128 and ``svl_eq_fir`` at 16 symbols. They are
+  laid out with fewer identical copies (see Blocks and Results).
 
 Summary
 -------
@@ -1138,7 +1195,8 @@ Summary
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
 ``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
 ``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
-The two sections of ``svl_cd`` with groups of 2 points have more ports than
-their die edge holds and are not laid out.
+The blocks with more ports than the die of their cells holds, the two
+sections of ``svl_cd`` with groups of 2 points and ``svl_cd_coef`` with four
+copies, are laid out on a die set by their ports.
 The equivalence of each routed netlist with its RTL is given under
 Equivalence.
