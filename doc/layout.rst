@@ -151,13 +151,15 @@ failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
      - ``svl_cd_section`` in its eight forms (forward and inverse, groups of
        128, 32, 8 and 2 points) and ``svl_cd_bfp`` at N = 128,
        ``svl_cd_coef`` at N = 128 with two and with four copies, and
-       ``svl_cd_cmul`` at N = 32
+       ``svl_cd_cmul`` at N = 32 and N = 128
      - the unit takes P = 32 or 96 only and its transform N = 128 or 256.
        At N = 128 the forward transform is 437,798 cells and the inverse
        398,848 (sum of their sections and normalizers). ``svl_cd_cmul`` is
        310,186 cells at N = 128. Its bins are identical, so N = 32
        (77,472 cells) keeps every path but the fan-out of the shared
-       exponent. With the four copies of the unit, ``svl_cd_coef`` has
+       exponent. At N = 128 its layout took 27 minutes and 6.0 GB on three
+       cores, within the limit above, so it is laid out at both sizes.
+       With the four copies of the unit, ``svl_cd_coef`` has
        16,464 ports, more than the 13,424 pin positions on the edge of the
        die of its cells. The copies are equal registers
        (``a_copies_equal``), so two copies keep every path but the fan-out
@@ -221,7 +223,9 @@ Each unit below was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``
 rows of ``svl_cpr_loop``, ``svl_regs`` and ``svl_mon``. Rows marked
 ``9d87f97`` were run again after the carrier recovery changes of that merge,
 which also touch the register block and the monitor. Rows marked ``ef31fa1``
-were run on that commit. Cells are the logic
+were run on that commit. Rows marked ``e2ad887`` were run on that commit on
+three cores (``make pnr-unit RUN=svl_cpr_loop_P32`` and
+``RUN=svl_demap_P32``). Cells are the logic
 cells after layout, without taps and fillers. Slack figures are the worst
 slack and the total negative slack in picoseconds.
 
@@ -258,6 +262,17 @@ slack and the total negative slack in picoseconds.
      - +1762.8 / 0
      - +35.8 / 0
      - +37.2 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_cpr_loop`` (``e2ad887``)
+     - 35,884
+     - 45,307
+     - 12,595 um²
+     - +270.3 / 0
+     - +1733.9 / 0
+     - +52.2 / 0
+     - +27.7 / 0
      - 0
      - 0
      - equivalent
@@ -349,6 +364,17 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_demap`` (``e2ad887``)
+     - 191,632
+     - 235,561
+     - 68,700 um²
+     - +686.2 / 0
+     - +1749.4 / 0
+     - +41.0 / 0
+     - +8.1 / 0
+     - 0
+     - 0
+     - no answer in 1800 s
    * - ``svl_tloop`` (``ef31fa1``)
      - 160,481
      - 223,040
@@ -363,7 +389,12 @@ slack and the total negative slack in picoseconds.
 
 The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
 and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
-equivalence check of these three took under 7 minutes.
+equivalence check of these three took under 7 minutes. The second layout of
+``svl_demap`` took 8 minutes on three cores, with a peak of 3.6 GB. The
+third layout of ``svl_cpr_loop`` took 2.4 minutes with a peak of 0.8 GB, and
+its equivalence check 142 s with 1.2 GB. Its RTL had grown since the second
+(carry-save integral sum, ramp outputs per lane and per group) to 35,884
+cells and 6,271 ports.
 
 Reduced sizes and sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,6 +625,17 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 5 min, 1.9 GB
+   * - ``svl_cd_cmul``, N = 128 (``e2ad887``)
+     - 310,186
+     - 563,299
+     - 98,340 um²
+     - +303.4 / 0
+     - +1511.1 / 0
+     - +56.6 / 0
+     - +19.1 / 0
+     - 0
+     - 0
+     - 27 min, 6.0 GB
    * - ``svl_eq_fir``, SYMS = 4 (``807081d``)
      - 149,695
      - 176,024
@@ -713,9 +755,9 @@ Each block in the table meets the pass criteria, with the following history.
   clock tree, which the repair after global routing cleared.
 
 ``svl_cpr_dpll`` belongs to the carrier recovery's own layout work and its
-row is copied from that run. ``svl_demap`` changed after its layout above
+row is copied from that run. ``svl_demap`` changed after its first layout
 (``e1f9d79`` on the equalizer branch, leaky averages of the noise estimator)
-and was not laid out again.
+and was laid out again on ``e2ad887`` (table of units at P = 32).
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -735,7 +777,10 @@ The synthesis report gave ``svl_cpr_loop`` -70.6 ps on the integral sum
 an ideal clock and wires estimated by fan-out. After placement, sizing and
 repair the worst register path at WC has 375.9 ps to spare on ``ad3df92``
 (``psi_q`` to ``dsum_q``) and 303.6 ps on ``9d87f97`` (``psi_q`` to itself),
-so the report slack of synthesis is pessimistic for this module.
+so the report slack of synthesis is pessimistic for this module. On
+``e2ad887`` synthesis reports -149.1 ps from ``align_q`` to ``psi_q``, and
+after layout the worst register path, between the same two registers, has
+270.3 ps to spare at WC.
 
 Equivalence
 -----------
@@ -757,7 +802,8 @@ synthesis stages, and ``NETLIST_PARAMS`` gives the parameters of the
 reference. The memory budget
 is 10 GB (``PNR_EQUIV_RSS``). The runs below were given 3 GB and a wall
 budget of up to 5400 s, because they ran outside the two memory slots of the
-shared machine. All but ``svl_interp`` read the layout from the build folder
+shared machine. The check of ``svl_cd_cmul`` at N = 128 ran in a memory slot
+with the budget of 10 GB. All but ``svl_interp`` read the layout from the build folder
 of the layout runs.
 
 The results at P = 32 are in the last column of the table above. The table
@@ -890,6 +936,12 @@ checked.
      - equivalent
      - 54 s, 1.0 GB
      - ``make pnr-equiv RUN=svl_cd_coef_N128``
+   * - ``svl_cd_cmul`` (RTL of ``e2ad887``)
+     - N = 128
+     - 563,299
+     - equivalent
+     - 8 min, 3.7 GB
+     - ``make pnr-equiv RUN=svl_cd_cmul_N128 PNR_EQUIV_WALL=3600``
    * - ``svl_eq_grad`` (RTL of ``807081d``)
      - P = 32
      - 319,805
@@ -1183,8 +1235,8 @@ Not run
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
 - ``svl_foe`` at P = 32 (338,501 cells after synthesis for layout). It is
   laid out at P = 8.
-- ``svl_cd_cmul`` at N = 128 and ``svl_eq_fir`` at 16 symbols. They are
-  laid out with fewer identical copies (see Blocks and Results).
+- ``svl_eq_fir`` at 16 symbols. It is laid out with four symbols (see
+  Blocks and Results).
 
 Summary
 -------
@@ -1193,8 +1245,9 @@ Summary
 ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
 ``svl_demap`` and ``svl_tloop`` are laid out whole at P = 32 and
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
-``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
-``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
+``svl_cpr`` are laid out by their sub-modules. ``svl_eq_fir`` is laid out
+with fewer identical symbols, and ``svl_cd_coef`` and ``svl_cd_cmul`` both
+with fewer identical copies and at their size in the small build. Every block that was laid out meets the pass criteria.
 The blocks with more ports than the die of their cells holds, the two
 sections of ``svl_cd`` with groups of 2 points and ``svl_cd_coef`` with four
 copies, are laid out on a die set by their ports.
