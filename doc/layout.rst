@@ -994,6 +994,8 @@ the difference at ``y_o[100]`` after 17 minutes
 
 An earlier run by hand did the same on the routed ``svl_cpr_loop`` and also
 reported the copy as not equivalent.
+On the routed section of 2 points the check found the difference at
+``data_o[0]`` in 31 s (``make pnr-equiv-fault RUN=svl_cd_section_f2``).
 
 Gate-level simulation
 ---------------------
