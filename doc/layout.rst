@@ -374,7 +374,7 @@ slack and the total negative slack in picoseconds.
      - +8.1 / 0
      - 0
      - 0
-     - no answer in 1800 s
+     - equivalent
    * - ``svl_tloop`` (``ef31fa1``)
      - 160,481
      - 223,040
@@ -391,6 +391,10 @@ The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
 and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
 equivalence check of these three took under 7 minutes. The second layout of
 ``svl_demap`` took 8 minutes on three cores, with a peak of 3.6 GB. The
+check of the second ``svl_demap`` layout reached the wall budget of 1800 s
+with 7,177 compare points open, while layouts of other blocks ran on the
+machine. With ``PNR_EQUIV_WALL=4500`` it was proved in 17 minutes with a peak
+of 2.6 GB (``make pnr-equiv RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``). The
 third layout of ``svl_cpr_loop`` took 2.4 minutes with a peak of 0.8 GB, and
 its equivalence check 142 s with 1.2 GB. Its RTL had grown since the second
 (carry-save integral sum, ramp outputs per lane and per group) to 35,884
