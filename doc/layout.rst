@@ -66,7 +66,10 @@ Settings
    * - core utilization
      - 45%, aspect ratio 1, 2 um margin
    * - pin spacing
-     - one track
+     - one track, on M4 and M5
+   * - die edge of a pin-limited block
+     - 0.01224 um per port plus 2 um, with the utilization lowered to fit
+       (``syn/pnr/pin_floorplan.tcl``)
    * - repair targets
      - every failing end point, hold margin 5 ps
    * - second hold pass after the clock tree
@@ -76,6 +79,27 @@ The macros have one Liberty view, which both corners read. Pins are placed
 one track apart because the ports of most units are several thousand bits
 wide (5,234 for ``svl_ebuf``) and the default of two tracks made the die
 size depend on the pins rather than on the cells.
+
+Some blocks still have more ports than the edge of the die that their cells
+set at 45% can hold. Before the floorplan, the shared configuration counts
+the ports of every block and compares two die edges: the one the cells give
+at the shared utilization, and the one the ports need. The second takes two
+sides of the die on each pin layer, 83.3 positions per micron of edge at the
+0.048 um pitch of M4 and M5, and asks for 2% more positions than ports plus
+1 um at each end of the edge, because the pin placer leaves the tracks next
+to a corner free (0.7 um). Where the ports need the larger edge, the
+utilization is lowered until the die has that edge. Otherwise the block keeps
+the shared utilization and its floorplan does not change.
+
+Of the rows of the run table, the rule lowers the utilization of only the two
+sections with groups of 2 points (8,971 ports) and of ``svl_cd_coef`` with
+four copies (16,464 ports). The block closest to the limit is
+``svl_cd_bfp``, whose cells give an edge of 114.8 um where its 8,971 ports
+need 111.8 um. Its floorplan was run again with the rule and gave the same
+core area (12,230.6 um²). ``svl_cpr_loop`` (6,271 ports on the current RTL)
+was checked the same way, with an edge of 112.6 um from its cells against
+78.8 um. For every other row, the edge that its ports need is at most 74%
+of the edge of its die in Results (the sections of 8 points).
 
 An input that feeds a register directly meets the whole clock insertion
 delay (about 200 ps at WC) against its minimum input delay of 100 ps, so each
@@ -126,17 +150,21 @@ failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
    * - ``svl_cd``
      - ``svl_cd_section`` in its eight forms (forward and inverse, groups of
        128, 32, 8 and 2 points) and ``svl_cd_bfp`` at N = 128,
-       ``svl_cd_coef`` at N = 128 with two copies, and ``svl_cd_cmul`` at
-       N = 32
+       ``svl_cd_coef`` at N = 128 with two and with four copies, and
+       ``svl_cd_cmul`` at N = 32 and N = 128
      - the unit takes P = 32 or 96 only and its transform N = 128 or 256.
        At N = 128 the forward transform is 437,798 cells and the inverse
        398,848 (sum of their sections and normalizers). ``svl_cd_cmul`` is
        310,186 cells at N = 128. Its bins are identical, so N = 32
        (77,472 cells) keeps every path but the fan-out of the shared
-       exponent. With the four copies of the unit, ``svl_cd_coef`` has
-       16,464 ports, more than the 13,424 pin positions on the edge of its
-       die. The copies are equal registers (``a_copies_equal``), so two
-       copies keep every path but the fan-out of the write data.
+       exponent. At N = 128 its layout took 27 minutes and 6.0 GB on three
+       cores, within the limit above, so it is laid out at both sizes.
+       With the four copies of the unit, ``svl_cd_coef`` has
+       16,464 ports, more than the 13,424 pin positions on the edge of the
+       die of its cells. The copies are equal registers
+       (``a_copies_equal``), so two copies keep every path but the fan-out
+       of the write data. Four copies are laid out on a die set by the
+       ports (see Settings).
    * - ``svl_eq``
      - ``svl_eq_grad``, ``svl_eq_stat``, ``svl_eq_adapt`` and
        ``svl_eq_centroid`` at P = 32, and ``svl_eq_fir`` at four symbols
@@ -195,7 +223,9 @@ Each unit below was laid out at P = 32 with ``make pnr-unit UNIT=<module> P=32``
 rows of ``svl_cpr_loop``, ``svl_regs`` and ``svl_mon``. Rows marked
 ``9d87f97`` were run again after the carrier recovery changes of that merge,
 which also touch the register block and the monitor. Rows marked ``ef31fa1``
-were run on that commit. Cells are the logic
+were run on that commit. Rows marked ``e2ad887`` were run on that commit on
+three cores (``make pnr-unit RUN=svl_cpr_loop_P32`` and
+``RUN=svl_demap_P32``). Cells are the logic
 cells after layout, without taps and fillers. Slack figures are the worst
 slack and the total negative slack in picoseconds.
 
@@ -232,6 +262,17 @@ slack and the total negative slack in picoseconds.
      - +1762.8 / 0
      - +35.8 / 0
      - +37.2 / 0
+     - 0
+     - 0
+     - equivalent
+   * - ``svl_cpr_loop`` (``e2ad887``)
+     - 35,884
+     - 45,307
+     - 12,595 um²
+     - +270.3 / 0
+     - +1733.9 / 0
+     - +52.2 / 0
+     - +27.7 / 0
      - 0
      - 0
      - equivalent
@@ -323,6 +364,17 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_demap`` (``e2ad887``)
+     - 191,632
+     - 235,561
+     - 68,700 um²
+     - +686.2 / 0
+     - +1749.4 / 0
+     - +41.0 / 0
+     - +8.1 / 0
+     - 0
+     - 0
+     - equivalent
    * - ``svl_tloop`` (``ef31fa1``)
      - 160,481
      - 223,040
@@ -337,7 +389,16 @@ slack and the total negative slack in picoseconds.
 
 The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
 and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
-equivalence check of these three took under 7 minutes.
+equivalence check of these three took under 7 minutes. The second layout of
+``svl_demap`` took 8 minutes on three cores, with a peak of 3.6 GB. The
+check of the second ``svl_demap`` layout reached the wall budget of 1800 s
+with 7,177 compare points open, while layouts of other blocks ran on the
+machine. With ``PNR_EQUIV_WALL=4500`` it was proved in 17 minutes with a peak
+of 2.6 GB (``make pnr-equiv RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``). The
+third layout of ``svl_cpr_loop`` took 2.4 minutes with a peak of 0.8 GB, and
+its equivalence check 142 s with 1.2 GB. Its RTL had grown since the second
+(carry-save integral sum, ramp outputs per lane and per group) to 35,884
+cells and 6,271 ports.
 
 Reduced sizes and sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,6 +596,50 @@ flow steps and memory is the peak of any one step.
      - 0
      - 0
      - 2 min, 1.5 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 2, INVERSE = 0 (``e2ad887``)
+     - 18,443
+     - 41,964
+     - 12,501 um²
+     - +1597.7 / 0
+     - +2079.8 / 0
+     - +34.3 / 0
+     - +46.7 / 0
+     - 0
+     - 0
+     - under 2 min, 0.7 GB
+   * - ``svl_cd_section``, N = 128, GROUP = 2, INVERSE = 1 (``e2ad887``)
+     - 18,443
+     - 41,964
+     - 12,501 um²
+     - +1597.7 / 0
+     - +2079.8 / 0
+     - +34.3 / 0
+     - +46.7 / 0
+     - 0
+     - 0
+     - under 2 min, 0.7 GB
+   * - ``svl_cd_coef``, N = 128, COPIES = 4 (``e2ad887``)
+     - 67,744
+     - 91,632
+     - 41,426 um²
+     - +1763.2 / 0
+     - +2162.8 / 0
+     - +76.6 / 0
+     - +42.2 / 0
+     - 0
+     - 0
+     - 5 min, 1.9 GB
+   * - ``svl_cd_cmul``, N = 128 (``e2ad887``)
+     - 310,186
+     - 563,299
+     - 98,340 um²
+     - +303.4 / 0
+     - +1511.1 / 0
+     - +56.6 / 0
+     - +19.1 / 0
+     - 0
+     - 0
+     - 27 min, 6.0 GB
    * - ``svl_eq_fir``, SYMS = 4 (``807081d``)
      - 149,695
      - 176,024
@@ -625,7 +730,6 @@ flow steps and memory is the peak of any one step.
      - 5 min, 1.9 GB
 
 Each block in the table meets the pass criteria, with the following history.
-The two sections with groups of 2 points are not in it.
 
 - ``svl_cd_bfp`` missed hold on its first layout, by 106.2 ps at WC and
   24.4 ps at BC (total -123,415.2 and -21,332.1 ps), with every net routed
@@ -633,13 +737,21 @@ The two sections with groups of 2 points are not in it.
   into ``data_q[4435]``. The row above is its second layout, with the second
   hold pass of the shared configuration, which added 17,511 hold buffers to
   the 10,112 of the first repair.
-- ``svl_cd_coef`` with four copies stopped at pin placement, with 16,464
-  ports for 13,424 positions. The row above has two copies.
+- ``svl_cd_coef`` with four copies stopped at pin placement on its first
+  layout, with 16,464 ports for 13,424 positions, and the row with two
+  copies was laid out in its place. The row with four copies is its second
+  layout, with the die edge set by its ports (see Settings). Its die of
+  203.5 um has 16,840 positions, at a utilization of 28.4%.
 - ``svl_cd_section`` with groups of 2 points, forward and inverse
   (18,443 cells, 8,971 ports), stopped at pin placement on its first
-  layout, with 6,436 positions on the edge of its die. It was not laid out
-  a second time in the time at hand. Its ports set the die size, which the
-  shared configuration takes from the cell area alone.
+  layout, with 6,436 positions on the edge of its die. The rows above are
+  its second layout, with the die edge set by its ports. Its die of
+  111.8 um has 9,196 positions, at a utilization of 21.6%. At this group
+  size the section is a radix-2 butterfly without rotation, which
+  ``INVERSE`` does not change, so both forms synthesize to the same
+  netlist and give the same layout.
+- The rows marked ``e2ad887`` ran on that commit on three cores, with the
+  second hold pass and the die rule of Settings.
 - ``svl_eq_grad``, ``svl_cd_bfp``, ``svl_cd_coef``, the inverse section of
   32 and the sections of 128 and 8 ran with the second hold pass. The other rows
   ran before it was added. Of these, the forward section of 32 and
@@ -647,9 +759,9 @@ The two sections with groups of 2 points are not in it.
   clock tree, which the repair after global routing cleared.
 
 ``svl_cpr_dpll`` belongs to the carrier recovery's own layout work and its
-row is copied from that run. ``svl_demap`` changed after its layout above
+row is copied from that run. ``svl_demap`` changed after its first layout
 (``e1f9d79`` on the equalizer branch, leaky averages of the noise estimator)
-and was not laid out again.
+and was laid out again on ``e2ad887`` (table of units at P = 32).
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -669,7 +781,10 @@ The synthesis report gave ``svl_cpr_loop`` -70.6 ps on the integral sum
 an ideal clock and wires estimated by fan-out. After placement, sizing and
 repair the worst register path at WC has 375.9 ps to spare on ``ad3df92``
 (``psi_q`` to ``dsum_q``) and 303.6 ps on ``9d87f97`` (``psi_q`` to itself),
-so the report slack of synthesis is pessimistic for this module.
+so the report slack of synthesis is pessimistic for this module. On
+``e2ad887`` synthesis reports -149.1 ps from ``align_q`` to ``psi_q``, and
+after layout the worst register path, between the same two registers, has
+270.3 ps to spare at WC.
 
 Equivalence
 -----------
@@ -691,12 +806,13 @@ synthesis stages, and ``NETLIST_PARAMS`` gives the parameters of the
 reference. The memory budget
 is 10 GB (``PNR_EQUIV_RSS``). The runs below were given 3 GB and a wall
 budget of up to 5400 s, because they ran outside the two memory slots of the
-shared machine. All but ``svl_interp`` read the layout from the build folder
+shared machine. The check of ``svl_cd_cmul`` at N = 128 ran in a memory slot
+with the budget of 10 GB. All but ``svl_interp`` read the layout from the build folder
 of the layout runs.
 
 The results at P = 32 are in the last column of the table above. The table
-below holds the checks of reduced sizes and sub-modules, all on the RTL of
-``f75e872`` except the last. The gradient block of ``svl_eq`` was laid out on
+below holds the checks of reduced sizes and sub-modules, on the RTL of
+``f75e872`` where no other commit is named. The gradient block of ``svl_eq`` was laid out on
 ``807081d`` and checked against that RTL with a short budget, so its routed
 netlist is not proved. The other blocks of the layout run table were not
 checked.
@@ -806,6 +922,30 @@ checked.
      - equivalent
      - 24 s, 0.8 GB
      - ``make pnr-equiv RUN=svl_cd_coef_N128_C2``
+   * - ``svl_cd_section`` (RTL of ``e2ad887``)
+     - N = 128, GROUP = 2, INVERSE = 0
+     - 41,964
+     - equivalent
+     - 16 s, 0.3 GB
+     - ``make pnr-equiv RUN=svl_cd_section_f2``
+   * - ``svl_cd_section`` (RTL of ``e2ad887``)
+     - N = 128, GROUP = 2, INVERSE = 1
+     - 41,964
+     - equivalent
+     - 17 s, 0.3 GB
+     - ``make pnr-equiv RUN=svl_cd_section_i2``
+   * - ``svl_cd_coef`` (RTL of ``e2ad887``)
+     - N = 128, COPIES = 4
+     - 91,632
+     - equivalent
+     - 54 s, 1.0 GB
+     - ``make pnr-equiv RUN=svl_cd_coef_N128``
+   * - ``svl_cd_cmul`` (RTL of ``e2ad887``)
+     - N = 128
+     - 563,299
+     - equivalent
+     - 8 min, 3.7 GB
+     - ``make pnr-equiv RUN=svl_cd_cmul_N128 PNR_EQUIV_WALL=3600``
    * - ``svl_eq_grad`` (RTL of ``807081d``)
      - P = 32
      - 319,805
@@ -858,6 +998,8 @@ the difference at ``y_o[100]`` after 17 minutes
 
 An earlier run by hand did the same on the routed ``svl_cpr_loop`` and also
 reported the copy as not equivalent.
+On the routed section of 2 points the check found the difference at
+``data_o[0]`` in 31 s (``make pnr-equiv-fault RUN=svl_cd_section_f2``).
 
 Gate-level simulation
 ---------------------
@@ -1099,11 +1241,8 @@ Not run
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
 - ``svl_foe`` at P = 32 (338,501 cells after synthesis for layout). It is
   laid out at P = 8.
-- ``svl_cd_section`` with groups of 2 points, forward and inverse. Both
-  stopped at pin placement (see Results).
-- ``svl_cd_cmul`` at N = 128, ``svl_eq_fir`` at 16 symbols and
-  ``svl_cd_coef`` with four copies. They are laid out with fewer identical
-  copies (see Blocks and Results).
+- ``svl_eq_fir`` at 16 symbols. It is laid out with four symbols (see
+  Blocks and Results).
 
 Summary
 -------
@@ -1112,9 +1251,11 @@ Summary
 ``svl_interp``, ``svl_ebuf``, ``svl_regs``, ``svl_mon``, ``svl_pilot``,
 ``svl_demap`` and ``svl_tloop`` are laid out whole at P = 32 and
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
-``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
-``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
-The two sections of ``svl_cd`` with groups of 2 points have more ports than
-their die edge holds and are not laid out.
+``svl_cpr`` are laid out by their sub-modules. ``svl_eq_fir`` is laid out
+with fewer identical symbols, and ``svl_cd_coef`` and ``svl_cd_cmul`` both
+with fewer identical copies and at their size in the small build. Every block that was laid out meets the pass criteria.
+The blocks with more ports than the die of their cells holds, the two
+sections of ``svl_cd`` with groups of 2 points and ``svl_cd_coef`` with four
+copies, are laid out on a die set by their ports.
 The equivalence of each routed netlist with its RTL is given under
 Equivalence.
