@@ -346,7 +346,7 @@ def reach_sweep(p):
     return reach
 
 
-def gate_cases(p):
+def gate_cases(p, mods=("qpsk", "16qam")):
     """Gate runs of a build: (label, setting, mod, SNR, phase, offset, tolerance, restarts, rearms, start, counted).
 
     The jitter runs take the jitter target's own gains and, for QPSK, the SNR at which that loop reaches
@@ -360,7 +360,7 @@ def gate_cases(p):
     jitter = JITTER_SETTING[p]
     swing = JITTER_AJ_HZ[p] / jitter.baud
     cases = []
-    for mod in ("qpsk", "16qam"):
+    for mod in mods:
         snr = BER_SNR_DB[mod]
         for offset in (0.1, -0.1):
             cases.append((f"capture {offset:+.1f}/T", setting, mod, snr, step_phase(count, p, 0.0, 0, offset), offset,
@@ -377,14 +377,14 @@ def gate_cases(p):
     return cases
 
 
-def gate_sweep(p, seeds=(1, 2), **overrides):
+def gate_sweep(p, seeds=(1, 2), mods=("qpsk", "16qam"), **overrides):
     """Lock changes after the first true lock near the SNR of BER 1e-3 with the reset gate settings."""
     misses = []
     print(f"gate near the SNR of BER 1e-3, P = {p}, {GATE_SYMBOLS} symbols after the capture allowance"
           + (f", {overrides}" if overrides else ""))
     print("case                                             format  SNR (dB)  seed  first lock  true lock"
           "  changes after it  peak slow average")
-    for label, setting, mod, snr, phase, offset, tolerance, restarts, rearms, start, counted in gate_cases(p):
+    for label, setting, mod, snr, phase, offset, tolerance, restarts, rearms, start, counted in gate_cases(p, mods):
         for seed in seeds:
             locks, freqs, slow = gate_run(setting, phase, snr, mod, seed, restarts, rearms, **overrides)
             first, _ = changes_after_lock(locks, start)
@@ -398,7 +398,7 @@ def gate_sweep(p, seeds=(1, 2), **overrides):
     return misses
 
 
-def step_sweep(p, factors=(1.05, 1.25, 2.0), seeds=(1, 2), **overrides):
+def step_sweep(p, factors=(1.05, 1.25, 2.0), seeds=(1, 2), mods=("qpsk", "16qam"), **overrides):
     """A step beyond the reach after lock: the loop must end locked on it, with the gate reopened where
     the loop alone does not pull it in. Blocks of the reopen and the relock count from the step."""
     setting = RESET[p]
@@ -410,6 +410,8 @@ def step_sweep(p, factors=(1.05, 1.25, 2.0), seeds=(1, 2), **overrides):
     print("step/T    format  SNR (dB)  seed  reopen after  relock after  final frequency")
     for factor in factors:
         for mod, snrs in (("qpsk", (None, BER_SNR_DB["qpsk"])), ("16qam", (BER_SNR_DB["16qam"],))):
+            if mod not in mods:
+                continue
             for snr in snrs:
                 for seed in seeds:
                     for sign in (1, -1):
@@ -439,18 +441,22 @@ def main():
     parser.add_argument("--p", type=int, choices=(32, 96), action="append")
     parser.add_argument("--reopen-shift", type=int)
     parser.add_argument("--reopen-thresh", type=int)
+    parser.add_argument("--aid-shift", type=int)
+    parser.add_argument("--mod", choices=("qpsk", "16qam"), action="append", help="formats of the gate and step runs")
     args = parser.parse_args()
     misses = []
     overrides = {name: value for name, value in (("reopen_shift", args.reopen_shift),
-                                                 ("reopen_thresh", args.reopen_thresh)) if value is not None}
+                                                 ("reopen_thresh", args.reopen_thresh),
+                                                 ("aid_shift", args.aid_shift)) if value is not None}
+    mods = tuple(args.mod or ("qpsk", "16qam"))
     if args.sweep in ("reach", "gate", "step"):
         for p in args.p or [32, 96]:
             if args.sweep == "reach":
                 reach_sweep(p)
             elif args.sweep == "gate":
-                misses += gate_sweep(p, **overrides)
+                misses += gate_sweep(p, mods=mods, **overrides)
             else:
-                misses += step_sweep(p, **overrides)
+                misses += step_sweep(p, mods=mods, **overrides)
             print()
         for line in misses:
             print("MISS", line)

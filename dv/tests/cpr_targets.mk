@@ -26,3 +26,16 @@ cpr-gate:
 
 cpr-step:
 	cd dv && $(PYTHON) -m model.cpr_targets step
+
+# Gate and step runs of 16QAM at the small build's bring-up values (AID_SHIFT 4, REOPEN_THRESH 512)
+.PHONY: cpr-gate-qam cpr-step-qam
+cpr-gate-qam:
+	cd dv && $(PYTHON) -m model.cpr_targets gate --p 32 --mod 16qam --aid-shift 4 --reopen-thresh 512
+
+cpr-step-qam:
+	cd dv && $(PYTHON) -m model.cpr_targets step --p 32 --mod 16qam --aid-shift 4 --reopen-thresh 512
+
+# Bit-true and floating-point loops on the recorded CPR input of 16QAM start-up runs at 19.4 dB (about 10 minutes)
+.PHONY: cpr-replay
+cpr-replay:
+	PYTHONPATH=dv $(PYTHON) -m tb.cpr_replay --seeds 1 2 3 4 5 --copies 20 --aid-shift 3
