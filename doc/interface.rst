@@ -163,14 +163,16 @@ in bypass. Software brings the link up with these writes, in this order:
    then ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can
    be left out.
 #. ``PILOT_CTRL.SPACING`` when the link's pilot spacing is not 64.
-#. For 16QAM only, three registers, and a fourth in the small build:
+#. For 16QAM only, three registers, and two more in the small build:
 
    - ``MODE`` 1,
    - ``EQ_CONV`` 0x00001000 (``CONV_COUNT`` 0 with ``CONV_THRESH`` at its
      reset value 4096),
    - ``FOE_CTRL`` 0x00050601 (``EN`` 1, ``WIN_LOG2`` 6, ``AVG_SHIFT`` 5),
    - in the small build, ``CPR_REOPEN`` 0x04090200 (``REOPEN_THRESH`` 512,
-     the other fields at their reset values).
+     the other fields at their reset values),
+   - in the small build, ``CPR_AID`` 0x04191041 (``AID_SHIFT`` 4, the other
+     fields at their reset values).
 
 #. ``CTRL`` 0x3 (``COMMIT`` with ``SWAP``), or 0x1 when no coefficient set was
    loaded.
@@ -198,6 +200,15 @@ We keep the 16QAM values for these reasons:
   until the end of the run, and at 512 the gate reopened and the loop locked
   at the offset (``make sim-top_ber``). After a true 16QAM lock at 19.4 dB the
   slow average peaked at 96 (``make cpr-gate``).
+- At 19.4 dB a single noisy lane difference that wraps moves the 16QAM aid
+  measure by a quarter turn, and at ``AID_SHIFT`` 3 that moves the frequency
+  by 0.001/T five blocks later. The jump raises the lane errors of the
+  following blocks, so more of them wrap, and the gate then rarely sees 16
+  quiet blocks in a row. With ``AID_SHIFT`` 4 every seed of
+  ``make startup-ber-16qam`` and ``make acq-sweep-16qam`` acquires, where 3
+  left three and two of five seeds without carrier lock. Capture of +/-0.1/T
+  at 19.4 dB then takes 313 to 476 blocks instead of 140 to 358
+  (``make cpr-gate-qam``).
 - Shorter blind phases (128 X-only and joint CMA updates and 64 RDE updates)
   leave seed 5 of the BER scenario with an unusable equalizer, as the
   findings of ``doc/test_plan.rst`` show.
@@ -226,9 +237,8 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 30 dB
      - 1 to 20
-     - 19 usable at the placeholder aid settings (decision SNR 21.75 to
-       22.33 dB, BER 2e-5 or less). Seed 16, which slipped there, is usable
-       at the aid's reset values (22.01 dB, BER 1.2e-5)
+     - 20 of 20 usable with the bring-up writes above (decision SNR 22.01
+       to 22.34 dB, BER 2e-5 or less, first lock by cycle 1,944)
    * - ``sim-top_qam_seeds``
      - P = 32, RTL
      - 30 dB
@@ -253,20 +263,19 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
-     - 4 of 5 usable (decision SNR 17.06 to 17.16 dB, BER 8.3e-4 to
-       1.0e-3). Seed 4 never reaches pilot lock.
+     - 5 of 5 usable with the bring-up writes above (decision SNR 17.07 to
+       17.16 dB, BER 8.1e-4 to 1.0e-3, first lock by cycle 3,078). With
+       ``AID_SHIFT`` at its reset value 3 seeds 1, 2 and 5 are not usable
 
 Every run includes the CPR frequency aid and the timing acquisition time-out.
-The RTL runs, the two runs at the SNR of BER 1e-3, seed 16 of
-``startup-16qam`` and the five seeds of ``startup-16qam96`` take the aid at
-its reset values. The other model runs at 30 dB took it at AID_SHIFT 4,
-AID_THRESH 64 and NOLOCK_BLOCKS 0, because the testbench's reset table still
-held those placeholders. With the carrier recovery model as it was before the frequency
-aid, and nothing else changed, seed 16 of ``startup-16qam`` is usable (BER
-7.9e-6), and so are all five seeds of ``startup-ber-qpsk`` (decision SNR
-10.17 to 10.98 dB, first lock by cycle 2,734) and of ``startup-ber-16qam``
-(decision SNR 17.06 to 17.15 dB, first lock by cycle 1,404). The failures are
-listed in ``doc/known_issues.rst``.
+The model runs of the small build take the 16QAM bring-up values of
+``CPR_REOPEN`` and ``CPR_AID``, and the large build and the RTL runs take the
+aid at its reset values (``sim-top_qam_seeds`` writes neither of the two).
+With the carrier recovery model as it was before the frequency aid, and
+nothing else changed, all five seeds of ``startup-ber-qpsk`` are usable
+(decision SNR 10.17 to 10.98 dB, first lock by cycle 2,734), and so are those
+of ``startup-ber-16qam`` (decision SNR 17.06 to 17.15 dB, first lock by cycle
+1,404). The failures are listed in ``doc/known_issues.rst``.
 ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in CI.
 
 Loss of signal

@@ -58,8 +58,11 @@ def channel_config(s):
 
 # REGISTER BLOCK OUTPUTS
 # The 16QAM detector reads a residual near a quarter turn per block at a fraction of its size, so the
-# small build's 16QAM bring-up lowers the reopen threshold (interface specification, Bring-up).
+# small build's 16QAM bring-up lowers the reopen threshold. It also halves the aid gain, because at the SNR
+# of BER 1e-3 single wrapped lane differences move the frequency far enough through the aid to keep the gate
+# open (interface specification, Bring-up).
 QAM16_REOPEN_THRESH = 512
+QAM16_AID_SHIFT = 4
 
 
 def unit_fields(s, mod):
@@ -93,6 +96,7 @@ def unit_fields(s, mod):
         fields["eq"]["conv_count"] = 0
         if small:
             fields["cpr"]["reopen_thresh"] = QAM16_REOPEN_THRESH
+            fields["cpr"]["aid_shift"] = QAM16_AID_SHIFT
     return fields
 
 

@@ -63,6 +63,7 @@ def bring_up_fields(p, mod, spacing=64):
         fields["foe"].update(win_log2=6, avg_shift=5)
         if p == 32:
             fields["cpr"]["reopen_thresh"] = ber.QAM16_REOPEN_THRESH
+            fields["cpr"]["aid_shift"] = ber.QAM16_AID_SHIFT
     return fields
 
 
