@@ -639,6 +639,26 @@ step in both builds. Where the loop alone could not pull the step in, the
 gate reopened 270 to 800 blocks after the step at k = 9, most of that time
 being the rise of the slow average.
 
+The reset aid gain suits QPSK but not 16QAM at the SNR of BER 1e-3 in the
+small build. There a lane difference that wraps on noise moves the block sum
+by 2^14, and at ``aid_shift`` 3 that moves the frequency of five blocks later
+by 0.001/T. The frequency jump widens the lane errors of the next blocks, so
+more of them wrap. On the recorded CPR input of the start-up runs at 19.4 dB
+the standard deviation of ``A`` from block 2,000 on is 5,700 to 7,700 with
+the gate closed and 18,000 to 21,000 while the aid runs
+(``make cpr-replay``), and the fast average then rarely stays below the
+close threshold for 16 blocks in a row. The small build's 16QAM bring-up
+therefore sets ``aid_shift`` 4 (``doc/interface.rst``). With the bring-up
+values (``aid_shift`` 4, ``reopen_thresh`` 512) ``make cpr-gate-qam``
+captures +/-0.1/T at 19.4 dB by block 313 to 476 (140 to 358 at
+``aid_shift`` 3). After a capture, a restart or a pilot-loss re-arm the gate
+did not reopen in 10^6 symbols, and every step of 1.05, 1.25 and 2 times the
+reach ended locked on the step (``make cpr-step-qam``), as at ``aid_shift``
+3. Under the frequency jitter of the jitter target at the stated gains the
+gate changed state 88 and 94 times in 10^6 symbols (94 and 98 at
+``aid_shift`` 3), because the slow average then peaks at 946 to 1,203, above
+the threshold of 512.
+
 Integral path by cycle
 ----------------------
 
@@ -997,6 +1017,25 @@ separate these.
        within 1 % after 400 blocks, RMS after lock
      - 0.0019 rad
      - 0.0018 rad
+
+``make cpr-replay`` records the CPR input of the five start-up runs of
+``make startup-ber-16qam`` and runs it on the bit-true loop and on a
+floating-point twin in ``dv/tb/cpr_replay.py``. The twin keeps every block
+rule of the unit, the delayed no-lock clear and the pilot-loss re-arm, and
+quantizes nothing. Run one block at a time from the same bit-true state, the
+two agree in the frequency to 5e-13 angle units per symbol and in the aid
+block sum and its fast average within one unit. The bit-true integral sum is
+0.9 to 1.1 units above the float one on average, and the block-start phase
+0.04 units, because step 4 floors the ramp correction and ``P*(P-1)/2``
+times the lost fraction enters S8. One to nine blocks in 4,917 per
+polarization hold a lane error on a wrap or on the middle-ring boundary,
+where the two loops decide a quarter turn or 2H apart. Run freely the loops
+part at block 76 to 1,124 and then follow different paths. Over 20 rotated
+copies of each of the ten records both lock and hold to the end in 200 of
+200 runs at the bring-up value ``aid_shift`` 4, and in 191 (bit-true) and
+192 (float) of 200 at ``aid_shift`` 3. The bit-true aided loop therefore
+follows its float model, and a single record can lock in one and not in the
+other.
 
 Known limits
 ------------
