@@ -248,10 +248,8 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 96, chain model
      - 30 dB
      - 1 to 5
-     - at the aid's reset values 4 of 5 usable (decision SNR 23.56 to
-       23.76 dB, BER 4e-6 or less), DD-LMS from cycle 3,558. Seed 3 finds
-       pilot lock at cycle 4,238 and loses it once, too late for the
-       measured window. At the placeholder settings 5 of 5 were usable
+     - 5 of 5 usable (decision SNR 23.56 to 23.78 dB, BER 4e-6 or less,
+       first lock by cycle 3,111), DD-LMS by cycle 3,558
    * - ``startup-ber-qpsk``
      - P = 32, chain model
      - 11.4 dB
