@@ -62,8 +62,11 @@ def channel_config(s):
 MOD_QPSK, MOD_16QAM = 0, 1
 
 # The 16QAM detector reads a residual near a quarter turn per block at a fraction of its size, so the
-# small build's 16QAM bring-up lowers the reopen threshold (interface specification, Bring-up).
+# small build's 16QAM bring-up lowers the reopen threshold. It also halves the aid gain, because at the SNR
+# of BER 1e-3 single wrapped lane differences move the frequency far enough through the aid to keep the gate
+# open (interface specification, Bring-up).
 QAM16_REOPEN_THRESH = 512
+QAM16_AID_SHIFT = 4
 
 
 def bits(word, lsb, width):
@@ -119,6 +122,7 @@ def bring_up_fields(p, mod, spacing=64):
         fields["foe"].update(win_log2=QAM16_FOE_WIN_LOG2, avg_shift=QAM16_FOE_AVG_SHIFT)
         if p == 32:
             fields["cpr"]["reopen_thresh"] = QAM16_REOPEN_THRESH
+            fields["cpr"]["aid_shift"] = QAM16_AID_SHIFT
     return fields
 
 
