@@ -41,20 +41,11 @@ Failing tests
   1,193, and the restarted blind phases reach DD-LMS only at clock 3,691. The
   carrier recovery is not the cause, and the floating-point receiver does not
   acquire this seed within 4,000 clocks either (``dv/tb/twin_start.py``).
-- ``make startup-ber-16qam`` (long, chain model). Seeds 1, 2 and 5 of 5 are
-  not usable, and their carrier loops never lock. With the reset reopen
-  threshold of 2048 seeds 1, 3 and 5 failed instead. On seeds 1 and 5 the
-  carrier aid of Y never switches off, although the Y equalizer output has a
-  modulus SNR of about 20 dB, and the frequency moves by up to 8e-3 cycles
-  per symbol. On the recorded input of seed 1 the floating-point DPLL with
-  the same aid settings locks at block 1,747, and the bit-true loop locks
-  with the aid disabled, so the bit-true aided loop does not follow its float
-  model there. The floating-point receiver acquires every seed. With the aid
-  disabled in the 16QAM bring-up every seed of this run and of
-  ``make acq-sweep-16qam`` acquires at 19.4 dB, but the 16QAM run of
-  ``test_top_ber`` then loses lock at 20 dB and ``make startup-16qam96``
-  fails on all five seeds (its plain loop's reach of 0.0008/T lies below the
-  estimator's residual), so the bring-up keeps the aid.
+- ``make cpr-gate-qam`` (long, bit-true model, 16QAM, P = 32 at the small
+  build's bring-up values ``AID_SHIFT`` 4 and ``REOPEN_THRESH`` 512). Under
+  the jitter target at the stated gains the gate changes state 88 and 94
+  times in 10^6 symbols (94 and 98 at ``AID_SHIFT`` 3, 12 and 14 at the reset
+  threshold 2048), because the slow average peaks at 946 to 1,203, above 512.
 - ``test_top_step_rearm.test_top_step_reopen`` (``make sim-top_step``).
   After a carrier step of 1.25 times the plain loop's reach at P = 32 and
   16 dB, with ``PILOT_CTRL.ERR_LIMIT`` 63 so that pilot lock holds, the reopen
@@ -147,18 +138,18 @@ Targets and conflicts
   0.18 and 2.36 dB at Aj = 0, 25, 50 and 75 MHz, and no BER 1e-3 at
   100 MHz (``make cpr-capture``, ``make cpr-jitter``).
 
-- 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``, bit-true
-  model) succeeds on seeds 1, 4 and 5 and fails on X of seeds 2 and 3, where
-  the X aid does not settle, so the target of every seed acquiring is missed.
-  In a run at the reset reopen threshold the X gate of seed 3 first closed at
-  the right frequency and reopened 330 clocks later. All five acquire at 21.0 dB, and no SNR between was run. The
-  floating-point receiver acquires seed 2 and fails on X of seed 3. QPSK
-  acquires on all five seeds at 10.9 and 11.4 dB (``make acq-sweep``).
-- ``make ber-sweep`` and ``make ber-sweep-16qam`` end with a failure
-  although their penalties (-0.19 and +0.21 dB) are within the 0.5 and 1.0 dB
-  targets. From reset at 10.5 dB (QPSK) and 19.0 dB (16QAM), about the
-  chain's crossings, seed 1 never holds pilot lock, and the sweeps fail on
-  any seed that does not lock.
+- 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``) succeeds
+  on all five seeds at 19.4 and 21.0 dB with the small build's bring-up value
+  ``CPR_AID.AID_SHIFT`` 4. At the reset value 3, seeds 2 and 3 fail, because
+  wrapped lane differences move the frequency through the aid and keep the
+  gate open. The bit-true and floating-point loops lock equally often on the
+  recorded input (191 and 192 of 200 rotated copies, ``make cpr-replay``), so
+  the reset value is a gain choice, not a fault of the bit-true loop.
+- ``make ber-sweep`` ends with a failure although its penalty (-0.19 dB) is
+  within the 0.5 dB target. From reset at 10.5 dB, about the chain's
+  crossing, seed 1 never holds pilot lock, and the sweep fails on any seed
+  that does not lock. ``make ber-sweep-16qam`` passes at the bring-up values
+  (+0.29 dB, no seed lost).
 
 Timing closure
 --------------
@@ -340,10 +331,9 @@ Verification gaps
   rotation, lane skew and IQ imbalance, no DGD) at 16 dB only, not on the BER
   scenario for which the bounds are stated. Its loss-of-signal bound (a few
   cycles of interrupt delay) is the testbench's own.
-- The monitor bounds were checked by ``make monitor-accuracy`` on the chain
-  model without the frequency aid. With the aid at placeholder settings the
-  QPSK points at 10 and 11.4 dB did not hold pilot lock, and the run has not
-  been judged with the aid at its reset values.
+- ``make monitor-accuracy`` with the aid at its reset values meets the bounds
+  at 6 of 7 points. At the QPSK 10.0 dB point the SNR reading is off by
+  -1.23 to +1.02 dB, outside the bounds.
 - The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
   SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
