@@ -179,9 +179,8 @@ class Tloop:
         self.acq_cfg = None  # (epoch, cfg)
         self.loop_cfg = None
 
-        # acquisition time-out, armed by reset and by every restart
+        # acquisition time-out, counting blocks while lock is low
         self.timeout_count = 0
-        self.timeout_armed = True
         self.timeout_pulse = None  # cycle of the next acq_restart pulse
         self.restart_state()
 
@@ -260,12 +259,8 @@ class Tloop:
         if self.timeout_pulse == c:
             self.timeout_pulse = None
             restart = True
-        if restart:
+        if restart or self.lock:
             self.timeout_count = 0
-            self.timeout_armed = True
-        elif self.lock:
-            self.timeout_count = 0
-            self.timeout_armed = False
 
         if restart:
             bias = int(sat(self.cent_acc >> gains_then.cent_shift, detector_width(self.p)))
@@ -332,7 +327,7 @@ class Tloop:
             self.count += 1
 
             # TIME-OUT
-            if self.timeout_armed:
+            if not self.lock:
                 self.timeout_count = min(self.timeout_count + 1, TIMEOUT_MAX)
                 if acq.acq_timeout and self.timeout_count >= acq.acq_timeout:
                     self.timeout_count = 0

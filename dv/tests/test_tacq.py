@@ -80,28 +80,28 @@ async def test_timeout_until_signal(dut):
 
 
 @cocotb.test()
-async def test_timeout_disarmed_after_lock(dut):
-    """A lost lock never starts acquisition by itself; a later restart arms the time-out again."""
+async def test_timeout_after_lock_loss(dut):
+    """A lost lock re-arms the time-out: it fires T blocks after the fall and every T + 1 cycles on noise."""
     p = build_p(dut)
     stim, gone = loss_stimulus(p)
-    blocks = 1024 if p == 32 else 384
-    longer = Stimulus(p, stim.cycles + blocks + 200, timeout_config(p, blocks))
+    blocks = 500 if p == 32 else 250
+    longer = Stimulus(p, stim.cycles + 2 * blocks + 100, timeout_config(p, blocks))
     longer.x[:stim.cycles], longer.y[:stim.cycles] = stim.x, stim.y
     x, y = random_stream(np.random.default_rng(72), p, longer.cycles - stim.cycles)
     longer.x[stim.cycles:] = x.reshape(-1, 2 * p)
     longer.y[stim.cycles:] = y.reshape(-1, 2 * p)
-    again = stim.cycles - 50
-    longer.restart[again] = True
     rec = await run(dut, longer)
     check_pulses(dut, longer, rec)
 
     fired, up, down = pulses(rec), rises(rec), falls(rec)
-    dut._log.info("lock rose %s, fell %s, signal gone at %d, restart at %d, pulses %s", up.tolist(), down.tolist(),
-                  gone, again, fired.tolist())
+    dut._log.info("lock rose %s, fell %s, signal gone at %d, pulses %s", up.tolist(), down.tolist(), gone,
+                  fired.tolist())
     assert up.size and up[0] < gone, "lock never asserted on the signal"
-    assert down.size and gone < down[0] < again, "lock did not fall after the signal vanished"
-    assert not fired[fired < again].size, f"a time-out at {fired[0]} after lock, before any restart"
-    assert fired.tolist() == [again + blocks + 1], f"expected one pulse at {again + blocks + 1}, got {fired.tolist()}"
+    assert down.size and down[0] > gone, "lock did not fall after the signal vanished"
+    assert not fired[fired < down[0]].size, f"a time-out at {fired[0]} while the loop was locked"
+    assert fired.size >= 2, f"expected time-outs after the fall, got {fired.tolist()}"
+    assert up.size == 1, f"lock rose again on noise at {up[1:].tolist()}"
+    check_spacing(longer, rec, first_counted=int(down[0]))
 
 
 @cocotb.test()

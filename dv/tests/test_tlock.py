@@ -250,21 +250,17 @@ def model_without_centroid(stim):
 def timeout_pulses(stim, rec, timeout):
     """acq_restart per cycle by the count rule of the specification, from the recorded lock."""
     pulses = np.zeros(stim.cycles, dtype=bool)
-    count, armed, fire = 0, True, False
+    count, fire = 0, False
     for c in range(stim.cycles):
         pulses[c] = fire
         restart = bool(stim.restart[c]) or fire
         fire = False
         if restart or rec.lock[c]:
             count = 0
-        elif armed and stim.valid[c]:
+        elif stim.valid[c]:
             count = min(count + 1, 65535)
             if timeout and count >= timeout:
                 count, fire = 0, True
-        if restart:
-            armed = True
-        elif rec.lock[c]:
-            armed = False
     return pulses
 
 
@@ -321,3 +317,62 @@ async def test_timeout_start_minus3db(dut):
 async def test_timeout_start_4db(dut):
     """At 4 dB the small build fails to acquire; the large build, whose blocks hold three times the symbols, may not."""
     await noisy_start(dut, 4.0, 40, must_time_out=False)
+
+
+# LOSS OF LOCK WITHOUT LOS
+
+def loss_and_return(p, timeout):
+    """Lock at 100 ppm, noise at the signal's power, then the far end back at 500 ppm.
+
+    The noise keeps the input above any loss-of-signal threshold, and the new rate lies far
+    outside the Gardner loop's pull-in range, so only a new acquisition can lock again.
+    """
+    cfg = TloopConfig.recommended(p)
+    cfg.acq_timeout = timeout
+    gone = 550 if p == 32 else 300
+    back = gone + 300
+    cycles = back + timeout + 1 + LOCK_TARGET_SYMBOLS // p + 300
+    stim = channel_stimulus(p, cycles, 500, 42, cfg=cfg)
+    first = channel_stimulus(p, cycles, 100, 41, cfg=cfg)
+    stim.x[:gone], stim.y[:gone] = first.x[:gone], first.y[:gone]
+    scale = np.sqrt(np.mean(np.abs(first.x[:gone]) ** 2)) / (128 * np.sqrt(2))
+    x, y = random_stream(np.random.default_rng(43), p, back - gone)
+    for z, noise in ((stim.x, x), (stim.y, y)):
+        noise = noise.reshape(-1, 2 * p) * scale
+        z[gone:back] = np.clip(np.round(noise.real), -512, 511) + 1j * np.clip(np.round(noise.imag), -512, 511)
+    return stim, gone, back
+
+
+@cocotb.test()
+async def test_timeout_after_loss(dut):
+    """A lock lost without LOS re-arms the time-out, which acquires the returned channel again."""
+    p = build_p(dut)
+    timeout = 640 if p == 32 else 320
+    stim, gone, back = loss_and_return(p, timeout)
+
+    await reset(dut)
+    rec = await drive(dut, stim)
+    pulses = np.flatnonzero(rec.acq_restart)
+    up, down = rises(rec), falls(rec)
+    dut._log.info("noise from cycle %d, 500 ppm from cycle %d: lock rises %s, falls %s, restart pulses %s", gone,
+                  back, up.tolist(), down.tolist(), pulses.tolist())
+    assert up.size and up[0] < gone, "lock never asserted on the first channel"
+    assert down.size and gone < down[0] < back, "the noise did not take lock down"
+    assert up[-1] > back and rec.lock[-1], "no lock after the channel returned"
+    assert not rec.acq_restart[up[-1]:].any(), "a time-out after the last lock"
+    assert not down[down > up[-1]].size, "lock fell after the last rise"
+    expected = np.flatnonzero(timeout_pulses(stim, rec, timeout))
+    assert np.array_equal(pulses, expected), f"acq_restart in cycles {pulses.tolist()}, expected {expected.tolist()}"
+    after_clear = symbols_at(stim, up[-1], back)
+    dut._log.info("lock again %.0f symbols after the channel returned", after_clear)
+    assert after_clear <= timeout * p + LOCK_TARGET_SYMBOLS, f"lock {after_clear:.0f} symbols after the return"
+
+    positions = check_interp(dut, stim, rec)
+    check_ebuf(dut, stim, rec, positions)
+    check_tloop(dut, stim, rec)
+    check_lock(dut, stim, rec)
+    start = int(pulses[pulses < up[-1]][-1])
+    clean = copy.copy(rec)
+    clean.eb_valid = rec.eb_valid.copy()
+    clean.eb_valid[:start] = False
+    check_timing(dut, stim, clean, "after the time-out on the returned channel", start_cycle=start)

@@ -366,35 +366,28 @@ module svl_tloop
       };
 
   // ACQUISITION TIME-OUT
-  // Armed from every restart until the first cycle with lock high. A later
-  // loss of lock is left to software, so a lock that dips while the loop still
-  // tracks never drops the loops behind the EB.
-  logic timeout_armed_q;
+  // Blocks count whenever lock is low, after a first lock as well, so a loop
+  // that loses lock without LOS starts acquisition again on its own. A lock dip
+  // shorter than the time-out clears the count and leaves the loops behind the
+  // EB alone.
   logic [15:0] timeout_count_q;
   logic [15:0] timeout_next;
   logic timeout_fire;
 
   assign timeout_next = timeout_count_q + 16'(timeout_count_q != '1);
-  assign timeout_fire = !restart && !lock_q && timeout_armed_q && cd_side_i.valid
-      && acq_timeout != '0 && timeout_next >= acq_timeout;
+  assign timeout_fire = !restart && !lock_q && cd_side_i.valid && acq_timeout != '0
+      && timeout_next >= acq_timeout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timeout_armed_q <= 1'b1;
       timeout_count_q <= '0;
       acq_restart_q   <= 1'b0;
     end else begin
       acq_restart_q <= timeout_fire;
 
-      if (restart) begin
-        timeout_armed_q <= 1'b1;
-      end else if (lock_q) begin
-        timeout_armed_q <= 1'b0;
-      end
-
       if (restart || lock_q || timeout_fire) begin
         timeout_count_q <= '0;
-      end else if (timeout_armed_q && cd_side_i.valid) begin
+      end else if (cd_side_i.valid) begin
         timeout_count_q <= timeout_next;
       end
     end
