@@ -147,11 +147,13 @@ A relock (``CTRL.RELOCK``) restarts every adaptive loop and the pilot search
 without touching the configuration, the coefficient banks, the pipelines or the
 output FIFO, so the latency is the same before and after. Data keeps flowing
 and is wrong until the loops have locked again. Loss of signal holds the same
-restart for as long as it lasts, as described below. A timing acquisition that
-has not locked within ``TL_ACQ.TIMEOUT`` blocks restarts the timing loop and
-every loop behind the EB in the same way, with no register access
-(``doc/units/svl_tloop.rst``). The AGC and DC loops of the front end are not
-restarted by it.
+restart for as long as it lasts, as described below. A timing loop that has
+gone ``TL_ACQ.TIMEOUT`` blocks without timing lock restarts itself and every
+loop behind the EB in the same way, with no register access
+(``doc/units/svl_tloop.rst``). This holds during acquisition and after a lock
+that was lost without LOS, so software need not relock on the loss of timing
+lock. A shorter loss of lock only raises the interrupt. The AGC and DC loops of
+the front end are not restarted by it.
 
 Bring-up
 --------

@@ -763,14 +763,20 @@ outcome against the transmitted data or the channel's true timing.
        acquisition time-out: the ``acq_restart`` pulses fall exactly where the
        count rule of the specification puts them for the recorded lock, at
        -3 dB at least one falls before the clear, and the loop locks after its
-       last restart, holds lock and meets the timing checks.
+       last restart, holds lock and meets the timing checks. A 100 ppm lock
+       broken by 300 cycles of noise at the signal's power, after which the
+       channel returns at 500 ppm: lock falls during the noise, the time-out
+       acquires again with no restart from outside, lock returns within ``T``
+       blocks plus 20,000 symbols of the return, and the pulses follow the
+       count rule.
    * - ``sim-tacq``, ``sim-tacq96``
      - The acquisition time-out, with ``acq_restart`` and lock against the
        model in every cycle beside the checks of ``sim-tlock``. On noise the
        pulses come exactly ``T + 1`` cycles apart, and once a 300 ppm signal
        appears the loop locks within 20,000 symbols of the last restart and
-       no pulse follows. A lock lost on a vanished signal starts nothing, and
-       a later restart gives one pulse exactly ``T + 1`` cycles after it.
+       no pulse follows. A lock lost on a vanished signal re-arms the count,
+       so the first pulse ends exactly ``T`` counted blocks after the fall and
+       the next follows ``T + 1`` cycles later.
        Invalid CD cycles, a restart held for 40 cycles, a restart in the
        cycle of a pulse and a commit that lowers ``T`` below the count: each
        pulse must follow exactly ``T`` counted blocks, and the lowered ``T``

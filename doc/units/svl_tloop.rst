@@ -413,21 +413,23 @@ the next window reads 65535 or about 0.5.
 Acquisition time-out
 --------------------
 
-An acquisition that has not reached lock within ``acq_timeout`` valid CD
-blocks is started again by the loop itself, and this repeats until lock. A
-start on a channel that is too noisy to acquire (seen at -3 dB and 4 dB SNR)
-therefore locks once the channel clears, with no relock from software. Every
-such restart shows as a one-cycle pulse on ``stat_o.acq_restart``. The top ORs
-the pulse into the restart of the units behind the EB, as it does for a relock,
-and the monitor counts it.
+A loop that has gone ``acq_timeout`` valid CD blocks without timing lock is
+started again by the loop itself, and this repeats until lock. The count runs
+whenever ``stat_o.lock`` is low, both during an acquisition and after a lock
+that was lost. A start on a channel that is too noisy to acquire (seen at -3 dB
+and 4 dB SNR) therefore locks once the channel clears, and a loop that loses
+lock without LOS (a noise stretch above the LOS threshold, or a far end whose
+rate has moved beyond the pull-in range of the Gardner loop) acquires again,
+both with no relock from software. Every such restart shows as a one-cycle
+pulse on ``stat_o.acq_restart``. The top ORs the pulse into the restart of the
+units behind the EB, as it does for a relock, so the carrier frequency and its
+aid are cleared and the aid re-armed, and the monitor counts it.
 
-The time-out is armed by reset, by every cycle of ``restart_i`` and by its own
-pulse. It is disarmed in the first cycle in which ``stat_o.lock`` is high and
-stays disarmed until the next restart. A loss of lock after the loop has
-locked is reported through the loss-of-lock interrupt and never starts
-acquisition by itself, because a slowly moving DGD can drop the lock for a few
-hundred cycles while the loop still tracks, and a restart there would throw
-away the state of every loop behind the EB.
+High ``stat_o.lock`` stops the count and clears it, and a fall of lock starts
+it again from zero. A lock dip shorter than ``T`` blocks, such as the few
+hundred cycles a slowly moving DGD can cost while the loop still tracks, is
+reported through the loss-of-lock interrupt and leaves the loops behind the EB
+alone. Only a dip of ``T`` blocks or more restarts them.
 
 The count ``N`` is 16 bits wide and saturates at 65535. With ``T`` the
 ``acq_timeout`` of the CD working copy (the value of the block's own epoch
@@ -436,16 +438,17 @@ first of the following that applies:
 
 - If ``restart_i`` is high in c, ``stat_o.acq_restart`` is high in c or
   ``stat_o.lock`` is high in c, ``N`` becomes 0.
-- If the time-out is armed and a valid CD block is on ``cd_x_i`` in c, ``N``
-  becomes ``min(N + 1, 65535)``. When ``T`` is not 0 and the new ``N`` is ``T``
-  or more, ``N`` becomes 0 instead and ``stat_o.acq_restart`` is high in
-  cycle c + 1.
+- If a valid CD block is on ``cd_x_i`` in c, ``N`` becomes
+  ``min(N + 1, 65535)``. When ``T`` is not 0 and the new ``N`` is ``T`` or
+  more, ``N`` becomes 0 instead and ``stat_o.acq_restart`` is high in cycle
+  c + 1.
 - Otherwise ``N`` holds.
 
-Invalid CD cycles neither count nor clear. Every valid CD block counts, in
-every state, so ``T`` covers the discarded blocks, the estimator window, the
-hold and the tracking up to the end of the first lock window that reports
-lock.
+Invalid CD cycles neither count nor clear. Every valid CD block with lock low
+counts, in every state, so ``T`` covers the discarded blocks, the estimator
+window, the hold and the tracking up to the end of the first lock window that
+reports lock. After a loss of lock the first counted block is the one in the
+cycle in which ``stat_o.lock`` is first low.
 
 In the cycle r in which ``stat_o.acq_restart`` is high the loop does exactly
 what ``restart_i`` high in cycle r does (see Restart and reset). The CD block
@@ -462,8 +465,11 @@ Interaction with the other restarts and with configuration:
   stays 0 and no pulse occurs. Counting starts with the first valid CD block
   after the last restart cycle, as after a relock.
 - A restart (``restart_i`` or the pulse) and a high ``stat_o.lock`` in the
-  same cycle leave the time-out armed, because the restart drops the lock. So
-  a lock that rises in the cycle of the pulse shows for that one cycle only.
+  same cycle both clear ``N``, and the restart drops the lock. So a lock that
+  rises in the cycle of the pulse shows for that one cycle only.
+- A software relock after a loss of lock clears ``N`` like any restart, so the
+  loss-of-lock interrupt can still be served by a relock. A time-out that has
+  already restarted the loop makes that relock unnecessary but harmless.
 - The time-out acts whatever ``acq_en`` is. With ``acq_en`` low a time-out
   returns the loop to tracking from ``I = 0``.
 - A commit that lowers ``T`` to the current count or below times out on the
@@ -480,6 +486,16 @@ small build and 384 blocks (36,864 symbols) in the large build, are about twice
 that. They leave room for every acquisition that locks within the
 20,000-symbol limit and for a few lock windows after it, so a slow but
 successful acquisition is not cut short and retried forever.
+
+Because the count also runs after a lock, ``T`` sets how long a loss of lock
+while tracking is tolerated before every loop behind the EB is restarted.
+``T`` should exceed the longest lock dip expected in service. The dips seen
+with the tap-centroid feedback at a ``cent_shift`` below the supported 5 (about
+800 cycles at 4) are longer than the large-build reset value of 384 blocks, so
+at such a setting they would now restart the chain. At 3, where lock was lost
+for good, the time-out now restarts acquisition every ``T`` + 1 cycles instead.
+A time-out restarts the chain exactly as a relock does, so the latency from the
+ADC to the LLR stays the same across it.
 
 Tap centroid
 ------------
@@ -648,6 +664,38 @@ block and acquires at 4 dB, so that run locks on the noisy channel without a
 time-out. A time-out that falls just after the clear leaves the longest wait,
 up to ``T`` blocks plus one acquisition. No run lost or repeated a sample after
 lock.
+
+The same tests also lock a 100 ppm channel, replace it with 300 cycles of noise
+at the signal's power and then bring the far end back at 500 ppm, which the
+Gardner loop alone cannot pull in. ``T`` is 640 blocks in the small build and
+320 in the large build, to keep the run short. Lock must fall during the noise,
+the pulses must follow the count rule, and lock must return within ``T``
+blocks plus 20,000 symbols of the return with no restart from outside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - lock falls after the noise starts (cycles)
+     - time-out after the fall (cycles)
+     - ``stat_o.lock`` after the return (symbols)
+     - limit (symbols)
+     - RMS timing error after lock
+   * - small
+     - 174
+     - 640
+     - 27,346
+     - 40,480
+     - 0.0080 UI
+   * - large
+     - 75
+     - 320
+     - 26,675
+     - 50,720
+     - 0.0069 UI
+
+On a copy of the loop whose time-out stops counting at the first lock, neither
+build locks again in this run.
 
 Each run covers about 20,000 symbols after lock. ``make timing-sweep`` and
 ``make timing-sweep96`` run 200,000 symbols per point, with and without
