@@ -126,6 +126,16 @@ def bring_up_fields(p, mod, spacing=64):
     return fields
 
 
+def qam16_cpr_writes(p):
+    """The small build's 16QAM carrier writes of the bring-up, as (address, word) pairs."""
+    if p != 32:
+        return []
+    word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
+    reopen = (word[regs.CPR_REOPEN] & ~0xFFFF) | QAM16_REOPEN_THRESH
+    aid = (word[regs.CPR_AID] & ~0xF0) | (QAM16_AID_SHIFT << 4)
+    return [(regs.CPR_REOPEN, reopen), (regs.CPR_AID, aid)]
+
+
 def unit_fields(s, mod):
     """Bring-up fields with the setting's blind phase lengths and frequency estimate."""
     fields = bring_up_fields(s.p, mod, s.spacing)

@@ -6,7 +6,7 @@ import cocotb
 
 from chan import channel
 from tb import check, regs
-from tb.ber import MOD_16QAM, MOD_QPSK, QAM16_FOE_AVG_SHIFT, QAM16_FOE_WIN_LOG2, align
+from tb.ber import MOD_16QAM, MOD_QPSK, QAM16_FOE_AVG_SHIFT, QAM16_FOE_WIN_LOG2, align, qam16_cpr_writes
 from tb.scenario import locked_snapshot, program, top_p
 from tb.top_env import EpochProbe, TopEnv
 
@@ -56,6 +56,8 @@ async def configure(env, s):
     if s.mod != "qpsk":
         await env.write(regs.EQ_CONV, 0)  # fixed-length X-only phase
         await env.write(regs.FOE_CTRL, QAM16_FOE)
+        for addr, word in qam16_cpr_writes(env.p):
+            await env.write(addr, word)
     return await program(env, s)
 
 
