@@ -247,12 +247,16 @@ Design limits
 - The pilot search can falsely lock on pilot-free data about once per 10,000
   pilot periods at the reset settings (lock count 4, S = 64). The false lock
   ends when the error window passes ERR_LIMIT.
-- The timing acquisition time-out is disarmed by the first lock. A later loss
-  of timing lock without LOS does not restart acquisition, and software must
-  relock on the loss-of-lock interrupt. After a start on a channel too noisy
-  to acquire, lock can take up to ``TL_ACQ.TIMEOUT`` blocks plus one
+- The timing acquisition time-out also counts after a lock was lost. A loss
+  of timing lock without LOS that lasts ``TL_ACQ.TIMEOUT`` blocks (1,024 in
+  the small build and 384 in the large build at reset) restarts timing and
+  every loop behind the EB, as a relock does, and a shorter loss only raises
+  the interrupt. After a start on a channel too noisy to acquire, or after
+  such a loss, lock can take up to ``TL_ACQ.TIMEOUT`` blocks plus one
   acquisition from the moment the channel clears (42,419 and 50,673 symbols
-  in the -3 dB runs of ``make sim-tlock`` and ``make sim-tlock96``).
+  in the -3 dB runs of ``make sim-tlock`` and ``make sim-tlock96``, and
+  27,346 and 26,675 symbols in their loss-and-return runs at a time-out of
+  640 and 320 blocks).
 - A DGD of half a symbol leaves the Gardner detector, summed over both
   polarizations, without slope, so the timing loop cannot lock there. The
   requirement asks for a quarter symbol.
@@ -277,7 +281,9 @@ Design limits
   report it.
 - The tap-centroid feedback needs ``TL_CENT.CENT_SHIFT`` of 5 or more. At 4 a
   slowly moving DGD lost timing lock for about 800 cycles, and at 3 for good.
-  The limit is documented, not enforced.
+  The limit is documented, not enforced. A loss of lock longer than
+  ``TL_ACQ.TIMEOUT`` blocks at such a setting now restarts the chain (384
+  blocks in the large build at reset), which has not been run.
 - QPSK at 11.4 dB from reset: the timing preload of seeds 1 and 3 misses (about 416 ppm for a
   300 ppm channel). They reach pilot lock only after the acquisition
   time-out has restarted timing, at cycles 2,018 and 2,734 of the run on the
@@ -337,8 +343,8 @@ Verification gaps
 - The QPSK acquisition sweep runs at 10.9 and 11.4 dB only, so the lowest
   SNR at which every seed acquires is known only to be 10.9 dB or less.
 - ``TloopConfig.recommended()`` keeps ``acq_timeout`` at 0, so the timing
-  tests other than ``sim-tacq`` and the two noisy starts of ``sim-tlock``
-  run without the acquisition time-out. The top-level tests run with its
+  tests other than ``sim-tacq``, the two noisy starts and the loss-and-return
+  case of ``sim-tlock`` run without the acquisition time-out. The top-level tests run with its
   reset value, except ``test_top_cma_timeout`` (``make sim-top_startup``),
   which sets ``TL_ACQ.TIMEOUT`` to 0 because a time-out on its noisy start
   would restart the equalizer and clear the X restart count it checks.
