@@ -226,20 +226,51 @@ def sample_grid(wave, times):
 
 
 # CD COEFFICIENTS
-def cd_coefficients(cd_t2, p, one=1 << 14, bulk_delay=32, ppm=0.0):
-    """Inverse dispersion of every overlap-save bin with the common bulk delay, as integer pairs.
+CD_MARGIN = 0.005  # pass band beyond the signal band, cycles per symbol
+CD_TAPER = 0.03  # raised-cosine fall to zero, cycles per symbol
 
-    Bin k of the N-point frame sits at fftfreq(N)[k] cycles per sample, and the ADC
-    runs at 2/(1 - ppm) samples per symbol.
+
+def cd_band(freq, rolloff=0.2):
+    """Weight of the band-limited set at freq cycles per symbol: 1 up to the pass edge, then a raised cosine."""
+    edge = (1 + rolloff) / 2 + CD_MARGIN
+    over = np.clip((np.abs(freq) - edge) / CD_TAPER, 0.0, 1.0)
+    return 0.5 * (1 + np.cos(np.pi * over))
+
+
+def cd_response(cd_t2, nu, ppm=0.0, bulk_delay=32, rolloff=0.2):
+    """Compensation with the common bulk delay at nu cycles per ADC sample.
+
+    The ADC runs at 2/(1 - ppm) samples per symbol. With rolloff None the inverse dispersion
+    covers the whole ADC band.
     """
-    n = 2 * p + 64
-    nu = np.fft.fftfreq(n)
+    nu = np.asarray(nu, dtype=float)
     freq = nu * 2.0 / (1.0 - ppm * 1e-6)
-    coef = np.conj(dispersion(freq, cd_t2)) * np.exp(-2j * np.pi * nu * bulk_delay)
+    response = np.conj(dispersion(freq, cd_t2)) * np.exp(-2j * np.pi * nu * bulk_delay)
+    if rolloff is None:
+        return response
+    return response * cd_band(freq, rolloff)
+
+
+def coefficient_words(response, one=1 << 14):
     top = (1 << 15) - 1
-    re = np.clip(np.floor(coef.real * one + 0.5), -top - 1, top).astype(np.int64)
-    im = np.clip(np.floor(coef.imag * one + 0.5), -top - 1, top).astype(np.int64)
+    re = np.clip(np.floor(response.real * one + 0.5), -top - 1, top).astype(np.int64)
+    im = np.clip(np.floor(response.imag * one + 0.5), -top - 1, top).astype(np.int64)
     return list(zip(re, im))
+
+
+def cd_coefficients(cd_t2, p, one=1 << 14, bulk_delay=32, ppm=0.0, rolloff=0.2):
+    """The band-limited set of the CD unit specification for every overlap-save bin, as integer pairs."""
+    nu = np.fft.fftfreq(2 * p + 64)
+    return coefficient_words(cd_response(cd_t2, nu, ppm, bulk_delay, rolloff), one)
+
+
+def full_band_cd_coefficients(cd_t2, p, one=1 << 14, bulk_delay=32, ppm=0.0):
+    """Inverse dispersion over the whole ADC band, as integer pairs.
+
+    Its response spans 8*pi*cd_t2 samples, so above 2.5 T^2 it outgrows the overlap and
+    out-of-band noise wraps around the frame.
+    """
+    return cd_coefficients(cd_t2, p, one, bulk_delay, ppm, rolloff=None)
 
 
 # RECEIVER

@@ -148,7 +148,7 @@ def programmed_outputs(p, cd_t2, ppm, before, after, cycles):
     cfgs = [config_from_word(config_word(fields, structs), structs) for fields in (before, after)]
     epoch = (np.arange(cycles) >= commit).astype(np.int64)
     restart = np.arange(cycles) == relock
-    coef = channel.cd_coefficients(cd_t2, p, ppm=ppm)
+    coef = channel.full_band_cd_coefficients(cd_t2, p, ppm=ppm)
     writes = {key: np.zeros(cycles, dtype=np.int64) for key in ("coef_we", "coef_bank", "coef_addr", "coef_re",
                                                                 "coef_im")}
     writes["coef_we"][:n] = 1

@@ -122,10 +122,13 @@ def locked_snapshot(snap):
     return snap["tl_lock"] and all(snap["pilot_lock"]) and snap[regs.SNAP_EQ] & 7 == EQ_DD
 
 
-async def program(env, s):
-    """Load the CD set into the inactive bank, unless there is no dispersion, and commit."""
+async def program(env, s, coefficients=channel.full_band_cd_coefficients):
+    """Load the CD set into the inactive bank, unless there is no dispersion, and commit.
+
+    The whole-band set fits the overlap up to 2.5 T^2, where most scenarios run.
+    """
     if s.cd_t2:
-        await env.load_coefficients(channel.cd_coefficients(s.cd_t2, env.p, ppm=s.ppm))
+        await env.load_coefficients(coefficients(s.cd_t2, env.p, ppm=s.ppm))
         await env.write(regs.CD_CTRL, 0)
     await env.write(regs.PILOT_CTRL, (await env.read(regs.PILOT_CTRL) & ~0x1FF) | s.spacing)
     await env.write(regs.EQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
@@ -135,6 +138,11 @@ async def program(env, s):
     # The rate estimator works on the CD output, so acquisition restarts once the set is in use
     await env.write(regs.CTRL, regs.RELOCK)
     return commit_cycle
+
+
+async def program_band_limited(env, s):
+    """program with the band-limited set of the CD unit specification."""
+    return await program(env, s, channel.cd_coefficients)
 
 
 async def bring_up(dut, s, log, chan_out=None, chan_cfg=None, setup=None):

@@ -286,7 +286,7 @@ async def test_top_gaps(dut):
 
     # commit and bank swap on an EB idle, both banks holding the same set
     assert await env.read(regs.STATUS) & regs.ACTIVE_BANK, "the dispersion set is not in bank 1"
-    await env.load_coefficients(channel.cd_coefficients(s.cd_t2, p, ppm=s.ppm))
+    await env.load_coefficients(channel.full_band_cd_coefficients(s.cd_t2, p, ppm=s.ppm))
     first = len(env.collect())
     tries = await commit_on_idle(env, probe, epochs, log)
     assert not await env.read(regs.STATUS) & regs.ACTIVE_BANK, "bank select did not follow the swap"
