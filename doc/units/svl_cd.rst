@@ -74,8 +74,57 @@ Coefficients
 
 ``coef_t`` holds H[k] with 14 fraction bits (16384 is 1.0), so a coefficient
 magnitude up to about 2 can be stored. A compensation set is
-``H[k] = exp(-j*2*pi*k*32/N) * C(k)``, where C(k) is the inverse of the
-fibre response at DFT bin k.
+``H[k] = exp(-j*2*pi*k*32/N) * C(k)``, and C(k) is the inverse of the fibre
+response inside the signal band, tapered to zero outside it:
+
+.. code-block:: text
+
+   nu = k/N for k < N/2, k/N - 1 otherwise     # cycles per ADC sample
+   f  = 2*nu / (1 - d)                          # cycles per symbol
+   fp = (1 + a)/2 + 0.005                       # pass edge
+   W  = 1                                       for |f| <= fp
+        0.5 * (1 + cos(pi * (|f| - fp) / 0.03)) for fp < |f| < fp + 0.03
+        0                                       for |f| >= fp + 0.03
+   C(k) = W * exp(-j * D * (2*pi*f)^2 / 2)
+   word = sat16(floor(16384 * H[k] + 0.5))     # real and imaginary part
+
+D is the accumulated dispersion beta2*L in symbol periods squared (T^2), a the
+roll-off of the transmit pulse and d the far end's rate offset below the
+nominal rate (0 when it is not known). With a = 0.2 the set is flat to 0.605/T
+and zero from 0.635/T. The 0.005/T margin covers a rate offset of up to
+500 ppm with room to spare, and also a carrier offset of that size. A larger
+carrier offset moves the edge of the signal band into the taper. That case
+has not been measured, and the BER setting runs at 0.001/T.
+
+In ADC samples, the compensation delays frequency f by ``4*pi*D*f``. A set
+serves D when that delay stays within +/-32 samples at every bin with a
+nonzero weight. The last such bin lies at 0.625/T for N = 128 and 0.633/T for
+N = 256, so the set serves up to 4.07 T^2 in the small build and 4.02 T^2 in
+the large build, over the whole 100 to 500 ppm range. The BER setting
+(4.0 T^2) is inside both.
+
+Note that the inverse over the whole ADC band (W = 1 everywhere) spans
+``8*pi*D`` samples and therefore fits the overlap only up to 2.5 T^2. Above
+that, noise outside the signal band wraps around the frame and lands on
+fixed output positions at both ends of every block. The unit test measures
+this at 4.0 T^2, 12 dB SNR and 300 ppm. It compares each output position with
+the same response applied to the whole stream in one transform, and a
+position fails when its error power exceeds a quarter of the channel noise
+(18 dB below the signal), which would cost it 1 dB of SNR. The table gives
+the worse polarization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - P = 32 (``make sim-cd_wrap``)
+     - P = 96 (``make sim-cd_wrap96``)
+   * - whole ADC band
+     - worst position -12.0 dB, positions 0 to 12 and 51 to 63 fail
+     - worst position -12.0 dB, positions 0 to 12 and 179 to 191 fail
+   * - band-limited
+     - worst position -22.1 dB, none fails
+     - worst position -22.0 dB, none fails
 
 There are two banks of N words in flops, and both polarizations share them.
 Both banks are zero after reset, and the registers start the unit in bypass.
