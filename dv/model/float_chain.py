@@ -2,6 +2,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from chan import channel
+
 OVERLAP = 64
 BULK_DELAY = 32
 TAPS = 15
@@ -15,6 +17,7 @@ class FloatConfig:
     spacing: int = 64
     cd_t2: float = 0.0
     ppm: float = 0.0  # only used to design the CD set
+    cd_rolloff: float = None  # band-limited CD set for this rolloff, None for the whole ADC band
     acq_blocks: int = 128  # spectral-line window for the timing preload
     tl_kp: float = 2 ** -6
     tl_ki: float = 2 ** -18
@@ -54,10 +57,8 @@ def front_end(lanes):
 
 
 # CD COMPENSATION
-def cd_response(cd_t2, n, ppm=0.0):
-    nu = np.fft.fftfreq(n)
-    w = 2 * np.pi * nu * 2.0 / (1.0 - ppm * 1e-6)
-    return np.exp(-0.5j * cd_t2 * w * w) * np.exp(-2j * np.pi * nu * BULK_DELAY)
+def cd_response(cd_t2, n, ppm=0.0, rolloff=None):
+    return channel.cd_response(cd_t2, np.fft.fftfreq(n), ppm, BULK_DELAY, rolloff)
 
 
 def overlap_save(x, p, response):
@@ -328,7 +329,7 @@ def recover(chan_out, cfg):
     """Carrier-recovered symbols of both polarizations, from the first equalizer block on."""
     lanes = [chan_out.lanes[name] for name in ("xi", "xq", "yi", "yq")]
     x = front_end(lanes)
-    x = overlap_save(x, cfg.p, cd_response(cfg.cd_t2, 2 * cfg.p + OVERLAP, cfg.ppm))
+    x = overlap_save(x, cfg.p, cd_response(cfg.cd_t2, 2 * cfg.p + OVERLAP, cfg.ppm, cfg.cd_rolloff))
     x, _ = timing(x, cfg)
     return receiver(x[:, cfg.tl_settle * 2 * cfg.p:], cfg)
 

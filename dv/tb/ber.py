@@ -13,6 +13,7 @@ from tb.bus import pack_struct, pkg_structs
 COEF_W = 16
 QAM16_FOE_WIN_LOG2 = 6  # 16QAM frequency estimate window and averaging
 QAM16_FOE_AVG_SHIFT = 5
+ROLLOFF = channel.ChannelConfig.rolloff  # the band-limited CD set follows the channel's pulse
 
 
 @dataclass
@@ -148,7 +149,7 @@ def programmed_outputs(p, cd_t2, ppm, before, after, cycles):
     cfgs = [config_from_word(config_word(fields, structs), structs) for fields in (before, after)]
     epoch = (np.arange(cycles) >= commit).astype(np.int64)
     restart = np.arange(cycles) == relock
-    coef = channel.full_band_cd_coefficients(cd_t2, p, ppm=ppm)
+    coef = channel.cd_coefficients(cd_t2, p, ppm=ppm, rolloff=ROLLOFF)
     writes = {key: np.zeros(cycles, dtype=np.int64) for key in ("coef_we", "coef_bank", "coef_addr", "coef_re",
                                                                 "coef_im")}
     writes["coef_we"][:n] = 1
@@ -291,7 +292,7 @@ def bit_true_snr(s):
 
 
 def float_config(s):
-    return float_chain.FloatConfig(p=s.p, mod=s.mod, spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm,
+    return float_chain.FloatConfig(p=s.p, mod=s.mod, spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm, cd_rolloff=ROLLOFF,
                                    cma_x=s.cma_x, cma_xy=s.cma_xy, rde=s.rde,
                                    foe_win=1 << s.foe_win_log2, foe_avg=2.0 ** -s.foe_avg_shift,
                                    skip_blocks=s.acq_blocks + s.settle - float_chain.FloatConfig.tl_settle)

@@ -2,7 +2,7 @@ import cocotb
 
 from chan import channel
 from tb import ber
-from tb.scenario import program
+from tb.scenario import program_band_limited
 from test_top_bittrue import compare, rtl_beats, save_record, start_recorded, stop_recording
 
 QPSK_OPERATING_DB = 11.4  # SNR of BER 1e-3
@@ -15,7 +15,7 @@ async def operating_seed(dut, seed):
     log = dut._log
     s = ber.bring_up_setting(ber.Setting(snr_db=QPSK_OPERATING_DB, acq_snr_db=None, seed=seed,
                                          blocks=OPERATING_RECORD + 1000))
-    env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
+    env, rec = await start_recorded(dut, s, ber.channel_config(s), program_band_limited)
     await env.clocks(OPERATING_RECORD)
     await stop_recording(dut, rec)
     log.info("seed %d: recorded %d cycles, saved to %s", seed, len(rec), save_record(rec))

@@ -3,7 +3,7 @@ from dataclasses import replace
 import cocotb
 
 from tb import ber
-from tb.scenario import program
+from tb.scenario import program_band_limited
 from model.chain import ChainModel
 from test_top_bittrue import (check_counts, first_back_mismatch, first_front_mismatch, model_inputs, save_record,
                               start_recorded, stop_recording)
@@ -13,7 +13,7 @@ QAM16_LIMIT_DB = 1.0
 
 
 async def record_chain(dut, s, cycles):
-    env, rec = await start_recorded(dut, s, ber.channel_config(s), program)
+    env, rec = await start_recorded(dut, s, ber.channel_config(s), program_band_limited)
     await env.clocks(cycles)
     await stop_recording(dut, rec)
     return env, rec
@@ -80,11 +80,11 @@ async def test_ber_setting_bittrue(dut):
 @cocotb.test()
 async def test_ber_penalty_qpsk(dut):
     """QPSK: the bit-true chain needs at most 0.5 dB more SNR than the float twin near BER 1e-3."""
-    penalty_check(ber.Setting(snr_db=11.0, seed=2), QPSK_LIMIT_DB, dut._log)
+    penalty_check(ber.Setting(snr_db=10.5, seed=2), QPSK_LIMIT_DB, dut._log)
 
 
 @cocotb.test()
 async def test_ber_penalty_16qam(dut):
     """16QAM: the bit-true chain needs at most 1.0 dB more SNR than the float twin near its BER 1e-3."""
-    s = ber.qam16_setting(ber.Setting(snr_db=19.0, seed=1, blocks=6000))
+    s = ber.qam16_setting(ber.Setting(snr_db=17.5, seed=1, blocks=6000))
     penalty_check(s, QAM16_LIMIT_DB, dut._log)

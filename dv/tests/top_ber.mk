@@ -8,10 +8,10 @@ top_ber_PARAMS := P=32
 # count once both pilot searches hold lock to the end. With ACQ_SNR set the loops acquire at that SNR first.
 .PHONY: ber-sweep ber-sweep-16qam
 ber-sweep:
-	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod qpsk --snr 10.5 11 11.5 --twin-snr 10 10.5 11 --seeds 3 --blocks 6000 --limit 0.5 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
+	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod qpsk --snr 10 10.5 11 --twin-snr 10 10.5 11 --seeds 3 --blocks 6000 --limit 0.5 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
 
 ber-sweep-16qam:
-	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod 16qam --snr 19 19.5 20 --twin-snr 18.5 19 19.5 --seeds 2 --blocks 7000 --limit 1.0 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
+	PYTHONPATH=dv $(PYTHON) -m tb.ber --mod 16qam --snr 17.5 18 18.5 --twin-snr 17 17.5 18 --seeds 2 --blocks 7000 --limit 1.0 $(if $(ACQ_SNR),--acq-snr $(ACQ_SNR))
 
 # Decision SNR of the float twin and the bit-true chain on the same channel streams (a measurement, no limit)
 .PHONY: float-chain
