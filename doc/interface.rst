@@ -159,9 +159,10 @@ Bring-up
 Every field comes out of reset at a value that suits QPSK, with the CD unit
 in bypass. Software brings the link up with these writes, in this order:
 
-#. The CD coefficient set into the coefficient window (the inactive bank),
-   then ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can
-   be left out.
+#. The band-limited CD coefficient set of ``doc/units/svl_cd.rst``
+   (Coefficients) into the coefficient window (the inactive bank), then
+   ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can be
+   left out.
 #. ``PILOT_CTRL.SPACING`` when the link's pilot spacing is not 64.
 #. For 16QAM only, three registers, and a fourth in the small build:
 
@@ -206,7 +207,9 @@ We check the bring-up from reset with the channel at one SNR from the first
 block, with no acquisition phase at a higher SNR. The model runs take the BER
 scenario's channel (4.0 T^2 of dispersion) and the RTL runs the ``sim-top_qam``
 scenario (2.5 T^2), both with 300 ppm, a quarter symbol of DGD, random
-rotation and PSP, an offset of 0.001/T and Wiener phase noise. A seed is
+rotation and PSP, an offset of 0.001/T and Wiener phase noise. The model
+runs load the band-limited set of the bring-up. The RTL runs load the inverse
+over the whole ADC band, which fits the overlap at 2.5 T^2. A seed is
 usable when both pilot locks hold through the last 1,000 cycles of the run
 and those cycles reach a decision SNR of at least 20 dB with a BER of at most
 1e-4 at 30 dB. At the SNR of BER 1e-3 the marks are 9.5 dB (QPSK) or 16 dB
@@ -226,9 +229,10 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 30 dB
      - 1 to 20
-     - 19 usable at the placeholder aid settings (decision SNR 21.75 to
-       22.33 dB, BER 2e-5 or less). Seed 16, which slipped there, is usable
-       at the aid's reset values (22.01 dB, BER 1.2e-5)
+     - 20 of 20 usable (decision SNR 24.03 to 24.48 dB, no bit error,
+       first lock by cycle 2,040). With the whole-band set 19 were usable at
+       the placeholder aid settings (decision SNR 21.75 to 22.33 dB), and
+       seed 16 slipped
    * - ``sim-top_qam_seeds``
      - P = 32, RTL
      - 30 dB
@@ -240,39 +244,31 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 96, chain model
      - 30 dB
      - 1 to 5
-     - at the aid's reset values 4 of 5 usable (decision SNR 23.56 to
-       23.76 dB, BER 4e-6 or less), DD-LMS from cycle 3,558. Seed 3 finds
-       pilot lock at cycle 4,238 and loses it once, too late for the
-       measured window. At the placeholder settings 5 of 5 were usable
+     - 5 of 5 usable (decision SNR 24.81 to 25.11 dB, no bit error,
+       DD-LMS from cycle 3,558). With the whole-band set 4 of 5 were usable,
+       and seed 3 found pilot lock only at cycle 4,238
    * - ``startup-ber-qpsk``
      - P = 32, chain model
      - 11.4 dB
      - 1 to 5
-     - 4 of 5 usable. Seed 3 finds pilot lock only at cycle 3,885 of
-       4,000, after a timing time-out at cycle 1,193. Before the two-rule
-       aid gate the usable seeds reached a decision SNR of 10.63 to 10.98 dB
-       and a BER of 4.3e-4 to 7.8e-4
+     - 5 of 5 usable (decision SNR 11.32 to 11.39 dB, BER 1.5e-4 to
+       2.9e-4, first lock by cycle 1,846). With the whole-band set 4 of 5
+       were usable. Seed 3 then found pilot lock only at cycle 3,885 of
+       4,000, after a timing time-out at cycle 1,193
    * - ``startup-ber-16qam``
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
-     - 2 of 5 usable with the reopen threshold of 512 of the bring-up.
-       The carrier loops of seeds 1, 2 and 5 never lock. Before the two-rule
-       aid gate 4 of 5 were usable (decision SNR 17.06 to 17.16 dB, BER
-       8.3e-4 to 1.0e-3)
+     - 5 of 5 usable with the reopen threshold of 512 of the bring-up
+       (decision SNR 18.28 to 18.41 dB, BER 1.1e-4 to 1.9e-4, first lock by
+       cycle 2,350). With the whole-band set 2 of 5 were usable, and the
+       carrier loops of seeds 1, 2 and 5 never locked
 
-Every run includes the CPR frequency aid and the timing acquisition time-out.
-The RTL runs, the two runs at the SNR of BER 1e-3, seed 16 of
-``startup-16qam`` and the five seeds of ``startup-16qam96`` take the aid at
-its reset values. The other model runs at 30 dB took it at AID_SHIFT 4,
-AID_THRESH 64 and NOLOCK_BLOCKS 0, because the testbench's reset table still
-held those placeholders. With the carrier recovery model as it was before the frequency
-aid, and nothing else changed, seed 16 of ``startup-16qam`` is usable (BER
-7.9e-6), and so are all five seeds of ``startup-ber-qpsk`` (decision SNR
-10.17 to 10.98 dB, first lock by cycle 2,734) and of ``startup-ber-16qam``
-(decision SNR 17.06 to 17.15 dB, first lock by cycle 1,404). The failures are
-listed in ``doc/known_issues.rst``.
-``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in CI.
+Every run includes the CPR frequency aid and the timing acquisition time-out,
+with the aid at its reset values. The one exception is the whole-band figure
+of ``startup-16qam``, which took the aid at AID_SHIFT 4, AID_THRESH 64 and
+NOLOCK_BLOCKS 0. ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in
+CI.
 
 Loss of signal
 --------------
