@@ -270,6 +270,11 @@ of ``startup-16qam``, which took the aid at AID_SHIFT 4, AID_THRESH 64 and
 NOLOCK_BLOCKS 0. ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in
 CI.
 
+The runs at 11.4 dB and 19.4 dB were placed at the SNR of BER 1e-3 with the
+whole-band set. With the band-limited set the chain model reaches BER 1e-3 at
+10.36 dB (QPSK, ``make ber-sweep``) and 17.72 dB (16QAM,
+``make ber-sweep-16qam``), so these runs now lie 1.0 dB and 1.7 dB above it.
+
 Loss of signal
 --------------
 
