@@ -36,11 +36,6 @@ Failing tests
   mask at that frequency, the RMS error after lock is about 5.8% UI. The
   22-cycle loop delay amplifies jitter near 1 MHz. Every point of the
   requirement's jitter mask passes (``doc/targets.rst``).
-- ``make startup-ber-qpsk`` (long, chain model). Seed 3 of 5 finds pilot
-  lock only at clock 3,885 of 4,000. Its timing acquisition times out at clock
-  1,193, and the restarted blind phases reach DD-LMS only at clock 3,691. The
-  carrier recovery is not the cause, and the floating-point receiver does not
-  acquire this seed within 4,000 clocks either (``dv/tb/twin_start.py``).
 - ``make cpr-gate-qam`` (long, bit-true model, 16QAM, P = 32 at the small
   build's bring-up values ``AID_SHIFT`` 4 and ``REOPEN_THRESH`` 512). Under
   the jitter target at the stated gains the gate changes state 88 and 94
@@ -145,11 +140,6 @@ Targets and conflicts
   gate open. The bit-true and floating-point loops lock equally often on the
   recorded input (191 and 192 of 200 rotated copies, ``make cpr-replay``), so
   the reset value is a gain choice, not a fault of the bit-true loop.
-- ``make ber-sweep`` ends with a failure although its penalty (-0.19 dB) is
-  within the 0.5 dB target. From reset at 10.5 dB, about the chain's
-  crossing, seed 1 never holds pilot lock, and the sweep fails on any seed
-  that does not lock. ``make ber-sweep-16qam`` passes at the bring-up values
-  (+0.29 dB, no seed lost).
 
 Timing closure
 --------------
@@ -284,14 +274,23 @@ Design limits
   The limit is documented, not enforced. A loss of lock longer than
   ``TL_ACQ.TIMEOUT`` blocks at such a setting now restarts the chain (384
   blocks in the large build at reset), which has not been run.
-- QPSK at 11.4 dB from reset: the timing preload of seeds 1 and 3 misses (about 416 ppm for a
-  300 ppm channel). They reach pilot lock only after the acquisition
-  time-out has restarted timing, at cycles 2,018 and 2,734 of the run on the
-  model without the frequency aid. The BER sweeps acquire at 16 dB first.
-- At a dispersion of 4.0 T^2 the compensation response over the whole ADC band
-  is about 100 samples, longer than the 64-sample overlap, and out-of-band
-  noise wraps around into lanes 9 to 17. A coefficient set cut off outside the
-  signal band avoids it. The 16QAM top test runs at 2.5 T^2.
+- With the whole-band CD set, the timing preload of QPSK seeds 1 and 3 at
+  11.4 dB from reset missed (about 416 ppm for a 300 ppm channel), and they
+  reached pilot lock only after the acquisition time-out. With the
+  band-limited set no seed of ``make acq-sweep`` restarts timing.
+- The inverse of the fibre response over the whole ADC band fits the
+  64-sample overlap only up to 2.5 T^2. Above that, out-of-band noise wraps
+  into output positions 0 to 12 and the last 13 of every CD block
+  (``make sim-cd_wrap``, ``make sim-cd_wrap96``), so the specification's set
+  is band-limited. It serves up to 4.07 T^2 (P = 32) and 4.02 T^2 (P = 96).
+  The top-level scenarios at 1.5 and 2.5 T^2 still load the whole-band set.
+- The band-limited CD set passes 0.005/T beyond the signal band. A larger
+  carrier offset moves the signal's band edge into the taper, and this has
+  not been measured. The BER setting runs at 0.001/T, while the estimator's
+  range is 1/(8T).
+- With the band-limited set the block ends still carry about -22 dB of error
+  at 4.0 T^2 (``make sim-cd_wrap``), because the edge of the signal band
+  spreads in time.
 - Large-build timing margin is thin. In ``make timing-sweep96`` lock took up
   to 19,387 symbols at 500 ppm against the 20,000-symbol limit, and the lock
   detector reports lock after about 17,470 symbols.
