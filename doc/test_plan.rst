@@ -611,10 +611,11 @@ Findings of these runs:
   acquisition at 16 dB.
 - With the dispersion of this setting, the compensation response over the
   whole ADC band (about 100 samples) does not fit the 64-sample overlap.
-  Noise outside the signal band wraps around and raises the error at fixed
-  lanes of each frame (lanes 9 to 17 at P = 32). 16QAM at 30 dB then shows
-  isolated errors, so ``test_top_16qam`` runs at ``beta2*L`` = 2.5 T^2.
-  Both chains see the same aliasing, so the penalty is not affected.
+  Noise outside the signal band wraps around and raises the error at the
+  block ends (``make sim-cd_wrap``). The BER setting therefore loads the
+  band-limited set of ``doc/units/svl_cd.rst``, in the chain and the twin
+  alike. ``test_top_16qam`` runs at ``beta2*L`` = 2.5 T^2 with the
+  whole-band set.
 - The 16QAM start-up is not reliable at this setting: with seed 5 (4,000
   clocks at 30 dB, no acquisition phase) the bit-true chain never reaches a
   usable equalizer (decision SNR 11.8 dB). The sweep's seeds 1 and 2 start.
