@@ -386,6 +386,17 @@ slack and the total negative slack in picoseconds.
      - 0
      - 0
      - equivalent
+   * - ``svl_tloop`` (``32f3c60``, time-out after a loss of lock)
+     - 161,049
+     - 220,372
+     - 53,221 um²
+     - +362.4 / 0
+     - +1607.7 / 0
+     - +37.9 / 0
+     - +15.0 / 0
+     - 0
+     - 0
+     - equivalent
 
 The layouts of ``svl_pilot``, ``svl_demap`` and ``svl_tloop`` took 9, 14
 and 12 minutes on four cores, with a peak of 1.9, 3.5 and 2.8 GB. Each
