@@ -242,17 +242,16 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 30 dB
      - 1 to 20
-     - 20 of 20 usable (decision SNR 24.03 to 24.48 dB, no bit error,
-       first lock by cycle 2,040). With the whole-band set 19 were usable at
+     - 20 of 20 usable with the bring-up writes above (decision SNR 24.03
+       to 24.48 dB, no bit error, first lock by cycle 1,870). With the whole-band set 19 were usable at
        the placeholder aid settings (decision SNR 21.75 to 22.33 dB), and
        seed 16 slipped
    * - ``sim-top_qam_seeds``
      - P = 32, RTL
      - 30 dB
      - 1 to 5
-     - 5 of 5 pass, locked 3,590 cycles after the commit, in a run before
-       the two-rule aid gate. The test's 16QAM writes leave out the
-       ``CPR_REOPEN`` write of the small build
+     - 5 of 5 pass with the bring-up writes above, each locked 3,590 cycles
+       after the commit (the fixed blind phases set the time)
    * - ``startup-16qam96``
      - P = 96, chain model
      - 30 dB
@@ -272,15 +271,16 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
-     - 5 of 5 usable with the reopen threshold of 512 of the bring-up
-       (decision SNR 18.28 to 18.41 dB, BER 1.1e-4 to 1.9e-4, first lock by
-       cycle 2,350). With the whole-band set 2 of 5 were usable, and the
-       carrier loops of seeds 1, 2 and 5 never locked
+     - 5 of 5 usable with the bring-up writes above (decision SNR 18.28 to
+       18.41 dB, BER 1.1e-4 to 1.9e-4, first lock by cycle 1,962). With the
+       whole-band set 2 of 5 were usable at ``AID_SHIFT`` 3 and 5 of 5 at
+       ``AID_SHIFT`` 4
 
-Every run includes the CPR frequency aid and the timing acquisition time-out,
-with the aid at its reset values. The one exception is the whole-band figure
-of ``startup-16qam``, which took the aid at AID_SHIFT 4, AID_THRESH 64 and
-NOLOCK_BLOCKS 0. ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in
+Every run includes the CPR frequency aid and the timing acquisition time-out.
+The small build's 16QAM runs take the bring-up values of ``CPR_REOPEN`` and
+``CPR_AID``, and the other runs the reset values. The one exception is the
+whole-band figure of ``startup-16qam``, which took the aid at AID_SHIFT 4,
+AID_THRESH 64 and NOLOCK_BLOCKS 0. ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in
 CI.
 
 The runs at 11.4 dB and 19.4 dB were placed at the SNR of BER 1e-3 with the

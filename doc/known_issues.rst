@@ -133,20 +133,13 @@ Targets and conflicts
   0.18 and 2.36 dB at Aj = 0, 25, 50 and 75 MHz, and no BER 1e-3 at
   100 MHz (``make cpr-capture``, ``make cpr-jitter``).
 
-- 16QAM acquisition from reset at 19.4 dB (``make acq-sweep-16qam``) succeeds
-  on all five seeds at 19.4 and 21.0 dB with the small build's bring-up value
-  ``CPR_AID.AID_SHIFT`` 4. At the reset value 3, seeds 2 and 3 fail, because
-  wrapped lane differences move the frequency through the aid and keep the
-  gate open. The bit-true and floating-point loops lock equally often on the
-  recorded input (191 and 192 of 200 rotated copies, ``make cpr-replay``), so
-  the reset value is a gain choice, not a fault of the bit-true loop.
-
-Timing closure
---------------
-
-Slow-corner synthesis of each unit alone (figures and targets in
-``doc/timing.rst``) meets 3.125 ns in the report slack in every unit but one.
-
+- The reset ``CPR_AID.AID_SHIFT`` of 3 suits QPSK. In 16QAM one noisy wrapped
+  lane difference moves the aid's block sum by 2^14 and the frequency by
+  0.001/T five blocks later, so the small build's 16QAM bring-up halves the
+  gain (``AID_SHIFT`` 4). With the whole-band CD set, ``make acq-sweep-16qam``
+  lost seeds 2 and 3 at 19.4 dB at the reset gain. The bit-true and
+  floating-point loops lock equally often on recorded start-up input (191 and
+  192 of 200 rotated copies, ``make cpr-replay``).
 - svl_cpr meets the clock at P = 32 only when synthesis aims at a period of
   2,750 ps: the report at 3,125 ps then gives +152 ps for the whole unit
   (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). Aimed at the
