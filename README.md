@@ -78,14 +78,15 @@ and 5,660 s of CPU time. Both runs predate the top-level carrier step test
 
 Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
 `make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make cpr-reach`,
-`make cpr-gate`, `make cpr-step`, `make cpr-event`, `make ber-sweep`,
+`make cpr-gate`, `make cpr-step`, `make cpr-gate-qam`, `make cpr-step-qam`,
+`make cpr-replay`, `make cpr-event`, `make ber-sweep`,
 `make ber-sweep-16qam`, `make acq-sweep`, `make acq-sweep-16qam`,
 `make startup-16qam`, `make startup-16qam96`, `make startup-ber`,
 `make monitor-accuracy`, `make pn-burst-pick`, `make sim-top_acq_seeds`,
 `make sim-top_qam_seeds`, `make sim-top_offset_qam_search`, `make float-chain`,
 `make sim-eq45_sweep`, `make sim-eq96_seeds`, `make sim-top_qam96`,
-`make sim-top_qam_bittrue96`, `make sim-top_offset_record96` and
-`make sim-top_noise_record`. The CI set holds reduced versions of the timing,
+`make sim-top_qam_bittrue96`, `make sim-top_offset_record96`,
+`make sim-top_noise_record` and `make sim-top_step_record`. The CI set holds reduced versions of the timing,
 DPLL and BER measurements (`timing_targets`, `timing_targets96`,
 `cpr_targets`, `top_ber`), which fail on a missed target, and a shorter
 large-build 16QAM run (`top_qam96_short`). Synthesis (`make synth`,
@@ -106,21 +107,24 @@ same suite shows equal to the RTL (QPSK at P = 32 by `sim-top_bittrue` and
 | end-to-end 16QAM, large build | 19,200 symbols per polarization equal, lock 1,776 cycles after the commit; QPSK to 16QAM and back under traffic | | `sim-top_qam96` (long), `sim-top_qam96_short` |
 | quadrant slip at the top, QPSK and 16QAM, S up to 256, across an EB idle | wrong decisions only from the slip to the first pilot after it | one pilot period | `sim-top_slip_reach`, `sim-top_slip_reach96`, `sim-top_slip_qam`, `sim-top_slip_idle` |
 | differential decoding with a quarter-turn slip | one wrong data symbol per polarization, pilots right | | `sim-top_diff` |
-| whole-chain penalty against the float twin at BER 1e-3, QPSK, each point acquiring from reset at its own SNR | -0.19 dB (twin 10.82 dB, chain 10.63 dB; one seed of 3 lost lock at 10.5 dB) | 0.5 dB | `ber-sweep` |
-| whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR | +0.21 dB (twin 19.00 dB, chain 19.21 dB; one seed of 2 lost lock at 19.0 dB) | 1.0 dB | `ber-sweep-16qam` |
+| whole-chain penalty against the float twin at BER 1e-3, QPSK, each point acquiring from reset at its own SNR, band-limited CD set | +0.02 dB (twin 10.33 dB, chain 10.36 dB) | 0.5 dB | `ber-sweep` |
+| whole-chain penalty against the float twin at BER 1e-3, 16QAM, each point acquiring from reset at its own SNR, band-limited CD set and the bring-up writes | +0.27 dB (twin 17.46 dB, chain 17.73 dB), no seed lost | 1.0 dB | `ber-sweep-16qam` |
 | chain model against the RTL | bit-exact on the QPSK scenario and at the BER setting | | `sim-top_bittrue`, `sim-top_ber` |
-| acquisition from reset at the SNR of BER 1e-3 with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 3,047 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
-| the same, 16QAM at 19.4 dB | 3 of 5 seeds acquire (5 of 5 at 21.0 dB), run before the 16QAM bring-up lowered the reopen threshold | every seed | `acq-sweep-16qam` |
+| acquisition from reset with the BER setting's impairments, QPSK at 11.4 dB, 5 seeds (bit-true model) | 5 of 5 seeds acquire, pilot lock held from clock 1,256 at the latest; also 5 of 5 at 10.9 dB | every seed | `acq-sweep` |
+| the same, 16QAM at 19.4 dB with the bring-up writes | 5 of 5 seeds acquire, pilot lock held from clock 1,988 at the latest; also 5 of 5 at 21.0 dB | every seed | `acq-sweep-16qam` |
 | the same on the RTL, QPSK seeds 1 and 2 | bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4) | | `sim-top_acq_seeds` (long) |
-| 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32, run before the two-rule aid gate); chain model 5 of 5 seeds usable at P = 96 | every seed | `sim-top_qam_seeds` (long), `startup-16qam96` |
+| 16QAM bring-up from reset at 30 dB with the writes of `doc/interface.rst` | RTL 5 of 5 seeds lock (P = 32); chain model 20 of 20 seeds usable at P = 32 and 5 of 5 at P = 96, no bit error | every seed | `sim-top_qam_seeds` (long), `startup-16qam`, `startup-16qam96` |
 | 45 degree equal-power CMA start | 20 of 20 seeds recover both polarizations on their own outputs on the bit-true model, 3 of them on the RTL | every seed | `sim-eq45` |
 | large-build equalizer start-up at the reset steps, mixes of 1.6 to 88 degrees | 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model | every seed | `sim-eq96_seeds` (long) |
 | ADC-to-LLR latency, EB excluded | 137 (small) and 132 (large) cycles, equal to the LATENCY register, constant across reset, relock, mode change and loss of signal | at most 200 (large build) | `sim-top_gaps`, `sim-top_reset`, `sim-top96`, `sim-top_frontend` |
+| loss-of-lock interrupts at the top: pilots stop, then the signal | PILOT_LOSS and CPR_LOSS set with their counts, TL_LOSS clear; then LOS and TL_LOSS set, one timing-lock loss counted | | `sim-top_frontend` |
+| register header against the register map, and every write field written to the RTL and read back | every offset, bit and field macro equal | | `sim-regs_header` |
 | timing recovery, 100 to 500 ppm with the jitter mask at 100 kHz, 1 MHz and 3 MHz, 200,000 symbols a seed | 5 seeds at KI_SHIFT 6: worst lock 12,512 symbols, worst RMS error 1.40% UI; at the reset KI_SHIFT 7, 5 seeds: worst lock 11,072 symbols, worst RMS error 1.09% UI; no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep` |
 | timing recovery, large build, 100, 300 and 500 ppm with the same mask, 3 seeds, 200,000 symbols a seed | worst lock 19,387 symbols, worst RMS error 0.82% UI, no sample lost or repeated | 20,000 symbols, 2% UI | `timing-sweep96` |
-| timing acquisition after a start at -3 dB SNR that clears to 12 dB | locks on its own through the acquisition time-out, 42,419 (small) and 50,673 (large) symbols after the clear | | `sim-tlock`, `sim-tlock96` |
+| timing acquisition after a start at -3 dB SNR that clears to 12 dB, and after a loss of lock without LOS | locks on its own through the acquisition time-out, 42,419 (small) and 50,673 (large) symbols after the clear; after a loss 27,346 and 26,675 symbols after the far end returns (time-out 640 and 320 blocks) | | `sim-tlock`, `sim-tlock96` |
 | CD SQNR against numpy.fft, random / low level / dispersed, worse polarization | 53.0 / 44.0 / 52.5 dB | 35 dB | `sim-cd_sqnr` |
 | CD SQNR, large build | 52.8 / 43.2 / 52.7 dB | 35 dB | `sim-cd_sqnr96` |
+| CD at 4.0 T^2 with noise, error power per output position against an ideal compensator, band-limited set | worst position -22.1 dB (small), -22.0 dB (large); the whole-band set reaches -12.0 dB at the block ends | -18 dB (a quarter of the channel noise) | `sim-cd_wrap`, `sim-cd_wrap96` |
 | frequency estimate at +/-(1/8 - 0.002)/T, 0.05/T and 0 with frequency jitter, 12 dB | worst error 0.00096/T (small), 0.00076/T (large) | 0.002/T, range +/-1/(8T) | `sim-foe_offset`, `sim-foe_offset96` |
 | DPLL capture with the frequency aid, Kp = 2^-4, Ki = 2^-7, L = 32, estimator and V&V off (bit-true model) | -0.125/T to +0.1/T at 10.51 to 10.72 dB | 0.1/T | `cpr-capture` |
 | DPLL capture at Kp = 2^-5 / large build | +/-0.125/T (+0.125/T at 15.75 dB) / +/-0.1/T | | `cpr-capture` |
