@@ -126,3 +126,18 @@ $(BUILD)/gate/svl_timing_P32.f: pnr-force
 	printf '%s\n' $(GATE_HEADER) $(TIMING_UNITS:%=$(BUILD)/gate/timing/%.v) dv/tb/svl_timing_tb.sv > $@
 
 pnr-force:
+
+# SYNTHESIZED NETLIST
+# The netlist that the layout started from, checked in a folder of its own.
+# With the routed netlist proved against it (syn/equiv), this is the second
+# step of a proof in two steps.
+SYNTH_EQUIV_DIR = $(PNR_DIR)/synth-equiv
+
+.PHONY: pnr-equiv-synth pnr-equiv-synth-fault
+synth_equiv = $(MAKE) --no-print-directory $(1) NETLIST_DIR=$(SYNTH_EQUIV_DIR) NETLIST_ROUTED=$(PNR_DIR)/synth/netlist.v
+
+pnr-equiv-synth:
+	$(call synth_equiv,pnr-equiv)
+
+pnr-equiv-synth-fault:
+	$(call synth_equiv,pnr-equiv-fault)
