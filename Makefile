@@ -19,7 +19,6 @@ include tools/elab.mk
 include tools/synth.mk
 include tools/equiv.mk
 include tools/pnr.mk
-include syn/equiv/equiv.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
