@@ -127,17 +127,66 @@ $(BUILD)/gate/svl_timing_P32.f: pnr-force
 
 pnr-force:
 
-# SYNTHESIZED NETLIST
-# The netlist that the layout started from, checked in a folder of its own.
-# With the routed netlist proved against it (syn/equiv), this is the second
-# step of a proof in two steps.
+# IN TWO STEPS
+# A block whose routed netlist is too large for the check above is proved in
+# two steps: the routed netlist against the netlist that the layout started
+# from, then that netlist against the RTL. Both steps make the same one-way
+# claim, so together they claim what the direct check does.
+NETLIST_SYNTH ?= $(PNR_DIR)/synth/netlist.v
+ROUTED_EQUIV_DIR = $(PNR_DIR)/routed-equiv
 SYNTH_EQUIV_DIR = $(PNR_DIR)/synth-equiv
 
-.PHONY: pnr-equiv-synth pnr-equiv-synth-fault
-synth_equiv = $(MAKE) --no-print-directory $(1) NETLIST_DIR=$(SYNTH_EQUIV_DIR) NETLIST_ROUTED=$(PNR_DIR)/synth/netlist.v
+# The golden is a netlist of library cells, so it takes no reference, boxes
+# or hints.
+define routed_equiv_job
+input_paths: ['in/synth.v', 'in/$(ROUTED_CANDIDATE)']
+verilog_design1_top: '$(UNIT)'
+verilog_design2_top: '$(UNIT)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(PNR_LIBS),'$(lib)'))]
+mode: replace
+clock: ['clk_i']
+budget_wall_s: $(PNR_EQUIV_WALL)
+budget_rss_gb: $(PNR_EQUIV_RSS)
+threads: $(PNR_EQUIV_THREADS)
+report_json: '$(ROUTED_REPORT)'
+endef
+export routed_equiv_job
+
+.PHONY: pnr-equiv-routed pnr-equiv-routed-fault pnr-equiv-synth pnr-equiv-synth-fault pnr-equiv-steps routed-inputs
+
+routed-inputs:
+	@mkdir -p $(ROUTED_EQUIV_DIR)/in
+	cp $(NETLIST_SYNTH) $(ROUTED_EQUIV_DIR)/in/synth.v
+	cp $(NETLIST_ROUTED) $(ROUTED_EQUIV_DIR)/in/routed.v
+
+pnr-equiv-routed: ROUTED_CANDIDATE = routed.v
+pnr-equiv-routed: ROUTED_REPORT = equiv.json
+pnr-equiv-routed: routed-inputs
+	printf '%s\n' "$$routed_equiv_job" > $(ROUTED_EQUIV_DIR)/equiv.yaml
+	cd $(ROUTED_EQUIV_DIR) && $(EQCHECK) --config equiv.yaml > equiv.log 2>&1; \
+	  status=$$?; tail -5 equiv.log; echo "routed against synthesized $(PNR_NAME): exit $$status"; exit $$status
+
+# Same planted fault as pnr-equiv-fault, in a copy of the routed netlist
+pnr-equiv-routed-fault: ROUTED_CANDIDATE = fault.v
+pnr-equiv-routed-fault: ROUTED_REPORT = fault.json
+pnr-equiv-routed-fault: routed-inputs
+	awk '!done && /^ *AND2x2_ASAP7_75t_R /{sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1; print > "/dev/stderr"} \
+	  {print} END {exit !done}' $(ROUTED_EQUIV_DIR)/in/routed.v > $(ROUTED_EQUIV_DIR)/in/fault.v
+	printf '%s\n' "$$routed_equiv_job" > $(ROUTED_EQUIV_DIR)/fault.yaml
+	cd $(ROUTED_EQUIV_DIR) && $(EQCHECK) --config fault.yaml > fault.log 2>&1; \
+	  status=$$?; tail -5 fault.log; echo "planted fault, routed against synthesized $(PNR_NAME): exit $$status"; \
+	  test $$status -eq 1
+
+synth_equiv = $(MAKE) --no-print-directory $(1) NETLIST_DIR=$(SYNTH_EQUIV_DIR) NETLIST_ROUTED=$(NETLIST_SYNTH)
 
 pnr-equiv-synth:
 	$(call synth_equiv,pnr-equiv)
 
 pnr-equiv-synth-fault:
 	$(call synth_equiv,pnr-equiv-fault)
+
+# Both steps run, and the block passes only when both pass.
+pnr-equiv-steps:
+	$(MAKE) --no-print-directory pnr-equiv-routed; first=$$?; \
+	  $(MAKE) --no-print-directory pnr-equiv-synth; second=$$?; \
+	  echo "equivalence in two steps $(PNR_NAME): $$first, $$second"; test $$first -eq 0 -a $$second -eq 0
