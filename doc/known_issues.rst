@@ -168,26 +168,21 @@ Targets and conflicts
   P = 32) and the equalizer's filter lane group (+29 ps)
   (``doc/timing.rst``).
 - ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are laid out by their
-  sub-modules only (``make pnr``, ``doc/layout.rst``). Their RTL accepts no
+  sub-modules (``make pnr``, ``doc/layout.rst``). Their RTL accepts no
   smaller P that would fit one layout, and the logic between their
   sub-modules (side pipes, the CD widening and reordering, the EQ delay line,
-  the CPR polar CORDICs) is not laid out. ``svl_cd_cmul`` (N = 32),
-  ``svl_cd_coef`` (two copies) and ``svl_eq_fir`` (``SYMS`` 4) are laid out
-  with fewer identical copies than the small build has.
-- The ``svl_cd`` transform sections with groups of two points (forward and
-  inverse, N = 128) are not laid out. Pin placement stopped with 8,971 ports
-  for 6,436 positions on a die sized from the cell area
-  (``make pnr-layout RUN=svl_cd_section_f2`` and ``RUN=svl_cd_section_i2``).
+  the CPR polar CORDICs) has no passing layout. HIERARCHICAL_PLACEHOLDER
+  ``svl_eq_fir`` (``SYMS`` 4) is laid out with fewer identical symbols than
+  the small build has. ``svl_cd_cmul`` and ``svl_cd_coef`` are laid out at
+  their small-build size as well (N = 128, four copies).
 - The second hold pass of the shared layout settings came after the first
-  layouts, and the blocks laid out before it were not laid out again. The
-  layouts of ``svl_demap`` and of ``svl_cpr_dpll`` predate the last changes
-  to their RTL (the demapper's leaky average and the aid's two-rule gate).
-- The routed netlist of ``svl_interp`` at P = 32 is not proved equal to its
-  RTL (no answer in two runs, ``make pnr-equiv UNIT=svl_interp P=32``). The
-  same RTL laid out at P = 8 is proved (``make pnr-equiv UNIT=svl_interp
-  P=8 PNR_EQUIV_WALL=5400``). The routed ``svl_eq_grad`` gave no answer
-  within 900 s, and the routed equalizer and carrier recovery sub-modules
-  other than ``svl_cpr_dpll`` were not checked (``doc/layout.rst``).
+  layouts, and the blocks laid out before it were not laid out again.
+- The routed ``svl_cpr_vv`` at P = 32 is not proved equal to its RTL. The
+  direct check gave no answer in 1800 s. In two steps the routed netlist is
+  proved against the synthesized one, but the synthesized netlist against
+  the RTL gave no answer (1800 s at 3 GB, and 330 s at 10 GB). The second
+  steps of ``svl_interp``, ``svl_eq_fir`` and ``svl_cpr_rotate`` were not
+  run on a planted fault (``doc/layout.rst``).
 - No top-level test runs on a netlist of the whole design. It cannot be
   synthesized as one run on this machine, and simulating it would need 130
   to 145 GB (17 to 19 kB a cell, measured by ``make sim-timing_gate

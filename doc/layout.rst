@@ -286,7 +286,7 @@ slack and the total negative slack in picoseconds.
      - +11.6 / 0
      - 0
      - 0
-     - no answer
+     - no answer directly, equivalent in two steps (``d76219f``)
    * - ``svl_ebuf``
      - 39,464
      - 48,077
@@ -967,11 +967,14 @@ checked.
 Interpolator
 ~~~~~~~~~~~~
 
-The check of the routed ``svl_interp`` at P = 32 (511,753 cells) gave no
-answer in two runs. The first was ended after 947 s by the memory limit, with
-the machine shared by other jobs. The second ran with 12 GB free at its
-start, stayed below 4 GB and reached the wall budget of 1800 s. The P = 32
-netlist of ``svl_interp`` is therefore not proved equal to its RTL.
+The direct check of the routed ``svl_interp`` at P = 32 (511,753 cells)
+gave no answer in two runs. The first was ended after 947 s by the memory
+limit, with the machine shared by other jobs. The second ran with 12 GB free
+at its start, stayed below 4 GB and reached the wall budget of 1800 s. The
+same RTL was laid out again on ``d76219f`` with identical figures and proved
+in two steps (``make pnr-equiv-steps RUN=svl_interp_P32 PNR_EQUIV_RSS=10``):
+the routed netlist against the synthesized one in 40 s, and the synthesized
+netlist against the RTL in 51 minutes with a peak of 8.5 GB.
 
 The time of the check grows with the number of Farrow sections, of which the
 unit has 8P, each with three multiply-accumulates of 12 by 18 bits and a
@@ -998,6 +1001,135 @@ minutes, where the equivalence check took 36 s. The two multipliers differ in st
 sequential sweep finds no inner equivalences to build on. We did not use the
 open tools for ``svl_interp``. This was run by hand.
 
+Sub-module checks
+~~~~~~~~~~~~~~~~~
+
+The routed netlists of the ``svl_eq`` blocks (``807081d``) and the two
+``svl_cpr`` blocks (``c2efcfa``) were copied into the build folder and
+checked against the RTL of ``d76219f``. Of the sources that these blocks
+read, only ``cfg_cpr_t`` of ``svl_pkg`` changed after ``807081d`` (new
+fields of the frequency aid), and none after ``c2efcfa``. No block uses
+``cfg_cpr_t``, so the netlists are current. Each check ran with the memory
+budget set to 3 GB (``PNR_EQUIV_RSS=3``) and the wall budget of 1800 s, two
+threads, outside the memory slots of the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - parameters
+     - cells (routed)
+     - result
+     - check time
+     - make target
+   * - ``svl_eq_centroid`` (layout of ``807081d``)
+     - none
+     - 23,668
+     - equivalent
+     - 19 s, 0.7 GB
+     - ``make pnr-equiv RUN=svl_eq_centroid PNR_EQUIV_RSS=3``
+   * - ``svl_eq_stat`` (layout of ``807081d``)
+     - P = 32
+     - 33,032
+     - equivalent
+     - 21 s, 0.7 GB
+     - ``make pnr-equiv RUN=svl_eq_stat_P32 PNR_EQUIV_RSS=3``
+   * - ``svl_eq_adapt`` (layout of ``807081d``)
+     - none
+     - 129,029
+     - equivalent
+     - 51 s, 1.6 GB
+     - ``make pnr-equiv RUN=svl_eq_adapt PNR_EQUIV_RSS=3``
+   * - ``svl_eq_fir`` (layout of ``807081d``)
+     - SYMS = 4
+     - 176,024
+     - no answer, 3,439 points open
+     - 30 min (wall budget), 2.3 GB
+     - ``make pnr-equiv RUN=svl_eq_fir_S4 PNR_EQUIV_RSS=3``
+   * - ``svl_cpr_rotate`` (layout of ``c2efcfa``)
+     - P = 32
+     - 161,572
+     - no answer, memory budget reached
+     - 89 s, 2.8 GB
+     - ``make pnr-equiv RUN=svl_cpr_rotate_P32 PNR_EQUIV_RSS=3``
+   * - ``svl_eq_grad`` (layout of ``807081d``)
+     - P = 32
+     - 319,805
+     - equivalent
+     - 25 min, 2.2 GB
+     - ``make pnr-equiv RUN=svl_eq_grad_P32 PNR_EQUIV_RSS=3``
+   * - ``svl_cpr_vv`` (layout of ``c2efcfa``)
+     - P = 32
+     - 264,936
+     - no answer, 1,907 points open
+     - 30 min (wall budget), 2.6 GB
+     - ``make pnr-equiv RUN=svl_cpr_vv_P32 PNR_EQUIV_RSS=3``
+
+In two steps
+~~~~~~~~~~~~
+
+A block that the direct check cannot decide is proved in two steps with
+``make pnr-equiv-steps RUN=<row>``. The first step
+(``pnr-equiv-routed``) checks the routed netlist against the netlist that
+the layout started from, both read through the cell libraries, with no
+hints. The layout keeps the registers and only buffers, resizes and repairs
+the logic between them, so this step takes a minute or less. The second
+step (``pnr-equiv-synth``) checks the synthesized netlist against the RTL
+exactly as ``pnr-equiv`` checks a routed netlist, with the synthesis stages
+as hints. Both steps run in the one-way mode, in which every power-up state
+of the candidate must behave as some power-up state of the golden, so
+together they make the claim of the direct check. The block passes only
+when both steps prove equivalence.
+
+A planted fault turns the first AND2 cell of a copy of the candidate into
+an OR2 (``pnr-equiv-routed-fault`` and ``pnr-equiv-synth-fault``, which
+pass only when the check reports the copy as not equivalent). Both steps
+found it on ``svl_eq_grad``, and the first step found it on
+``svl_interp``. The second step of ``svl_interp`` was not run with a fault
+in the time at hand, because it takes as long as the proof (51 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - parameters
+     - routed against synthesized
+     - synthesized against RTL
+     - planted fault
+   * - ``svl_interp`` (layout of ``d76219f``)
+     - P = 32
+     - equivalent, 40 s, 1.5 GB
+     - equivalent, 51 min, 8.5 GB, in a memory slot with
+       ``PNR_EQUIV_RSS=10``
+     - routed step: found at ``y_o[1270]`` in 95 s
+   * - ``svl_eq_grad`` (layout of ``807081d``)
+     - P = 32
+     - equivalent, 49 s, 1.0 GB
+     - equivalent, 17 min, 2.5 GB
+     - routed step: found at ``grad_a_o[284]`` in 3 min; synthesized step:
+       found at ``grad_a_o[284]`` in 13 min
+   * - ``svl_eq_centroid`` (layout of ``807081d``)
+     - none
+     - equivalent, 5 s, 0.3 GB
+     - equivalent, 23 s, 0.6 GB
+     - not run
+   * - ``svl_eq_fir`` (layout of ``807081d``)
+     - SYMS = 4
+     - equivalent, 13 s, 0.7 GB
+     - no answer, 2,404 points open, 30 min (wall budget), 2.3 GB
+     - not run
+   * - ``svl_cpr_rotate`` (layout of ``c2efcfa``)
+     - P = 32
+     - equivalent, 21 s, 0.7 GB
+     - equivalent, 138 s, 3.9 GB, in a memory slot with ``PNR_EQUIV_RSS=10``
+       (no answer with 3 GB, which ran out after 4 min)
+     - not run
+   * - ``svl_cpr_vv`` (layout of ``c2efcfa``)
+     - P = 32
+     - equivalent, 29 s, 0.7 GB
+     - no answer, 2,121 points open, 30 min (wall budget), 2.5 GB
+     - not run
+
 Checks that can fail
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1011,6 +1143,12 @@ An earlier run by hand did the same on the routed ``svl_cpr_loop`` and also
 reported the copy as not equivalent.
 On the routed section of 2 points the check found the difference at
 ``data_o[0]`` in 31 s (``make pnr-equiv-fault RUN=svl_cd_section_f2``).
+The two steps have fault targets of their own (``pnr-equiv-routed-fault``
+and ``pnr-equiv-synth-fault``). On ``svl_interp`` at P = 32 the first step
+found the planted difference at ``y_o[1270]`` in 95 s, and on
+``svl_eq_grad`` the first step found it at ``grad_a_o[284]`` in 3 minutes
+and the second in 13 minutes. The second steps of ``svl_interp``,
+``svl_eq_fir`` and ``svl_cpr_rotate`` were not run on a planted fault.
 
 Gate-level simulation
 ---------------------
