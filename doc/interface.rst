@@ -339,6 +339,14 @@ blocks. It switches on again, and carrier lock falls, in three cases:
 - a start (relock, LOS or a timing acquisition time-out) or the no-lock
   clear after ``CPR_NOLOCK`` blocks without carrier lock.
 
+The pilot search is the fast detector of a slipping carrier loop, so
+``PILOT_CTRL.ERR_LIMIT`` must stay well below the pilots of its window. At
+the reset limit of 8 a carrier step beyond the plain loop's reach drops pilot
+lock and re-arms the aid, and the loop relocks on the step
+(``make sim-top_step``). At 63 the slip stays pilot-locked and only the
+reopen rule ends it, 270 to 800 blocks later, while the output is wrong with
+every lock bit set (``make cpr-event``).
+
 A start and the no-lock clear also clear the carrier frequency. A loss of
 pilot lock keeps it, because the loop that lost the pilots is usually off by
 a frequency step only, which the aid then pulls in from where it stands.
