@@ -962,11 +962,11 @@ its own netlist, so the figures hold for that run only.
      - +832 ps
      - ``side_i[1]`` to ``wr_q[47]``
      - ``make synth-unit UNIT=svl_ebuf P=32``
-   * - ``svl_tloop`` (``bba268d``)
-     - 151,727 (21,512)
-     - +114 ps
-     - +235 ps
-     - ``u_est.prod_ri_q[1]`` to ``u_est.acc_im_q[39]``
+   * - ``svl_tloop`` (``32f3c60``, time-out after a loss of lock)
+     - 151,992 (21,545)
+     - +113.5 ps
+     - +244.9 ps
+     - the spectral-line estimator, as before
      - ``make synth-unit UNIT=svl_tloop P=32``
    * - ``svl_eq`` (``807081d``)
      - 2,992,777 (343,212), 39 macros
