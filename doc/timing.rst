@@ -581,7 +581,10 @@ without a change of ``LAT_FOE`` or of any result.
   45 ps to spare, on the table lookup of the derotation.
 
 ``svl_tloop`` meets the clock with 80 ps to spare, on the spectral-line
-estimator as at P = 32. ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
+estimator as at P = 32. That row predates the change of the acquisition
+time-out after a loss of lock, which ``make synth-unit UNIT=svl_tloop P=96``
+gives +58.2 ps on the same estimator path (with the unit's own constraints,
+so the two figures are not compared one for one). ``svl_ebuf``, ``svl_regs``, ``svl_mon`` and the glue
 meet it with wide margins.
 
 .. list-table:: Sub-module and unit runs of the units built by parts, P = 96
