@@ -162,7 +162,9 @@ Targets and conflicts
   to the end and every row meets the clock by the report slack, with
   22,065,851 cells and 208 macros. Sixteen of its rows were run before the
   last change to ``svl_pkg`` (the carrier recovery's configuration, which no
-  other unit reads) and were not run again. svl_eq at P = 96 is judged by its
+  other unit reads) and were not run again, and the svl_tloop row predates
+  the acquisition time-out change (+58.2 ps on the new RTL by
+  ``make synth-unit UNIT=svl_tloop P=96``). svl_eq at P = 96 is judged by its
   sub-module runs and the unit with them boxed, since the whole unit would
   need about 30 GB. The tightest rows are svl_demap (+26 ps, and +2 ps at
   P = 32) and the equalizer's filter lane group (+29 ps)
