@@ -11,12 +11,13 @@ CHECKS = ("setup", "hold")
 SLACK = re.compile(r"^slack (\S+) (\S+) worst (\S+) total (\S+)$")
 NETS = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells all (\d+) logic (\d+)$")
+MACROS = re.compile(r"^macros all (\d+) timed (\d+)$")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
 
 def read_signoff(path):
     slacks = {}
-    nets = cells = None
+    nets = cells = macros = None
     for line in path.read_text().splitlines():
         if match := SLACK.match(line):
             corner, check, worst, total = match.groups()
@@ -25,7 +26,9 @@ def read_signoff(path):
             nets = tuple(int(value) for value in match.groups())
         elif match := CELLS.match(line):
             cells = tuple(int(value) for value in match.groups())
-    return slacks, nets, cells
+        elif match := MACROS.match(line):
+            macros = tuple(int(value) for value in match.groups())
+    return slacks, nets, cells, macros
 
 
 def count_drc(path):
@@ -48,7 +51,7 @@ def main():
         print(f"{args.name}: FAIL, " + ", ".join(misses))
         return 1
 
-    slacks, nets, cells = read_signoff(signoff)
+    slacks, nets, cells, macros = read_signoff(signoff)
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slacks:
@@ -61,6 +64,10 @@ def main():
         misses.append(f"{nets[1]} unrouted nets")
     if cells is None:
         misses.append("no cell count")
+    if macros is None:
+        misses.append("no macro count")
+    elif macros[1] < macros[0]:
+        misses.append(f"{macros[0] - macros[1]} macros without a timing model")
     violations = count_drc(drc)
     if violations:
         misses.append(f"{violations} router DRC violations")
@@ -73,7 +80,8 @@ def main():
         f"{args.name}: cells {cells[1] if cells else '?'}, "
         f"setup WNS/TNS WC {figure('WC', 'setup')} BC {figure('BC', 'setup')} ps, "
         f"hold WNS/TNS WC {figure('WC', 'hold')} BC {figure('BC', 'hold')} ps, "
-        f"DRC {violations}, unrouted {nets[1] if nets else '?'}"
+        f"DRC {violations}, unrouted {nets[1] if nets else '?'}, "
+        f"macros {macros[0] if macros else '?'}"
     )
     if misses:
         print(f"{args.name}: FAIL, " + ", ".join(misses))

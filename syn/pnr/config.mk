@@ -18,6 +18,15 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# HARD BLOCKS
+# A unit laid out over its own sub-modules names one folder per block, each
+# with the abstract of the routed block, its timing model per corner and its GDS.
+PNR_BLOCKS ?=
+export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.lef))
+export ADDITIONAL_GDS = $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.gds))
+export WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_WC.lib))
+export BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_BC.lib))
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1

@@ -34,4 +34,19 @@ foreach inst $instances {
   }
 }
 puts $report "cells all [llength $instances] logic [expr {[llength $instances] - $physical}]"
+
+# MACROS
+# A macro without a Liberty cell would drop out of the slacks above unseen.
+set macros 0
+set timed 0
+foreach inst $instances {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+    if {[llength [get_lib_cells -quiet */[$master getName]]] > 0} {
+      incr timed
+    }
+  }
+}
+puts $report "macros all $macros timed $timed"
 close $report
