@@ -16,7 +16,7 @@ PNR_LIBS = $(SYNTH_LIBS)
 pnr-ref:
 	@mkdir -p $(NETLIST_DIR)/ref
 	$(GATESYN) ref --top $(UNIT) $(addprefix -G ,$(NETLIST_PARAMS)) $(addprefix --lib ,$(PNR_LIBS)) \
-	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --ignore-assertions \
+	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX) $(PNR_BLOCK_MODULES)) --ignore-assertions \
 	  --findings $(NETLIST_DIR)/ref/findings.txt -o $(NETLIST_DIR)/ref/ref.v -f $(FILELIST) \
 	  > $(NETLIST_DIR)/ref/ref.log 2>&1 || (tail -40 $(NETLIST_DIR)/ref/ref.log; exit 1)
 
