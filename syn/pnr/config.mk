@@ -26,6 +26,10 @@ export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.le
 export ADDITIONAL_GDS = $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.gds))
 export WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_WC.lib))
 export BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_BC.lib))
+# The platform's grid stops with an error at the supply pins of such a block.
+ifneq ($(strip $(PNR_BLOCKS)),)
+export PDN_TCL = $(PNR_SOURCE_DIR)/block_pdn.tcl
+endif
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
