@@ -98,12 +98,14 @@ pnr-abstract: pnr-runs
 	touch $(PNR_DIR)/abstract/done
 
 # LAYOUT
-# Every call starts from an empty flow folder. With the netlist given, the
-# flow's own synthesis step only copies it.
+# Every call starts from an empty flow folder, unless PNR_RESUME=1 keeps the
+# stages that finished. With the netlist given, the flow's own synthesis step
+# only copies it.
+PNR_RESUME ?=
 pnr-layout: pnr-runs
 	@mkdir -p $(PNR_DIR)/flow
-	rm -rf $(PNR_DIR)/flow/logs $(PNR_DIR)/flow/results $(PNR_DIR)/flow/reports $(PNR_DIR)/flow/objects \
-	  $(PNR_DIR)/abstract
+	$(if $(PNR_RESUME),,rm -rf $(PNR_DIR)/flow/logs $(PNR_DIR)/flow/results $(PNR_DIR)/flow/reports \
+	  $(PNR_DIR)/flow/objects $(PNR_DIR)/abstract)
 	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || (tail -40 $(PNR_DIR)/flow.log; exit 1)
 
 pnr-check: pnr-runs
