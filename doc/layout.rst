@@ -158,6 +158,48 @@ them: the pipeline registers of the side band in every unit, the input
 widening and output reordering of ``svl_cd``, the delay line of ``svl_eq``
 and the polar CORDIC of each lane of ``svl_cpr``.
 
+Units over hard blocks
+----------------------
+
+``svl_cpr`` and ``svl_fe`` are also laid out whole at P = 32, with their
+sub-modules as hard blocks. Each block is the routed layout of its own row of
+``syn/pnr/runs.tsv``, and the unit has a row after them that names those rows
+in its fifth field. ``make pnr-unit RUN=<unit row>`` then runs the following
+steps.
+
+- Each block runs to its report check unless its abstract is already there.
+  The flow's abstract stage then reads the routed block with its parasitics
+  and writes an abstract LEF and one Liberty timing model per corner. These
+  and the block's GDS are kept in ``abstract/`` in the block's folder
+  (``make pnr-abstract RUN=<block row>``).
+- The unit is synthesized with the block modules as black boxes. Every boxed
+  instance must carry the parameters of its block's row, which
+  ``syn/pnr/box_params.py`` checks before it drops them from the netlist.
+- The top is laid out with the shared configuration and SDC. ``PNR_BLOCKS``
+  adds the abstracts as macros, in the same way as the register file macros
+  and with the same halo, and each corner reads the block model of that
+  corner. The blocks' GDS is given to the merge of the final GDS.
+- The report check is the same as for every block. The sign-off report also
+  counts the macros and those of them that have a timing model, and the check
+  fails on any macro without one.
+- The routed top is checked for equivalence with the RTL of the unit, with
+  the block modules boxed on both sides.
+
+The slacks of the top therefore cover every path that enters or leaves a
+block, through the block's model, and every path between two blocks. The
+models hold the clock insertion delay of the block in their arcs. Paths
+inside a block are signed off by the block's own layout. The abstract blocks
+every routing layer over the block, so the top routes around its blocks.
+
+Note that the power grid of the top does not reach the supply pins of the
+blocks. They lie on M6 inside the block, under the blocked layers, and the
+flow's own power grid check is switched off, so nothing fails on it. These
+layouts therefore cover timing and routing of the signals, not the supply.
+
+The logic of ``svl_cd`` and ``svl_eq`` outside their sub-modules is not laid
+out, because some of their blocks are only laid out at reduced sizes or not
+at all (see Not run).
+
 Constraints
 -----------
 
@@ -650,6 +692,113 @@ The two sections with groups of 2 points are not in it.
 row is copied from that run. ``svl_demap`` changed after its layout above
 (``e1f9d79`` on the equalizer branch, leaky averages of the noise estimator)
 and was not laid out again.
+
+Layouts over hard blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These layouts ran on ``d76219f`` in one build folder, with the steps of
+``make pnr-unit RUN=<run>`` run one after the other: ``pnr-blocks``,
+``pnr-synth``, ``pnr-layout`` and ``pnr-check``. Every block was laid out
+again for its abstract. ``svl_cpr_rotate``, ``svl_cpr_vv`` and the five blocks
+of ``svl_fe`` gave the same cells and slacks as their rows above.
+``svl_cpr_dpll`` changed since its row above and gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells (synthesis)
+     - cells (routed)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - time, memory
+   * - ``svl_cpr_dpll``, P = 32, built for 2,750 ps (``d76219f``)
+     - 106,508
+     - 121,752
+     - 35,589 um²
+     - +510.4 / 0
+     - +1856.2 / 0
+     - +45.5 / 0
+     - +15.7 / 0
+     - 0
+     - 0
+     - 5 min, 1.8 GB
+
+The flow's abstract stage took 1 to 15 minutes per block, nearly all of it in
+writing the two timing models, while the machine was shared. In the table
+of units, cells are those of the top alone, without the blocks, and the die
+holds the blocks.
+
+Neither unit passes. ``svl_fe_P32`` was routed but its detailed router
+stopped with 462 violations after five rounds, 31 of them shorts. Of
+these, 451 lie along three block edges (the lower edges of one
+``svl_fe_iq`` and one ``svl_fe_agc`` and the upper edge of the other
+``svl_fe_agc``), where the top's wires reach the block pins. The
+extraction of the final report then stopped on the shorts, so the sign-off
+report was not written and the check fails on the missing reports. After
+global routing the worst setup slack at WC was +64.2 ps (estimated wires, no
+negative end point). That layout took 16 minutes on two cores, with a peak
+of 3.8 GB in detailed routing. ``svl_cpr_P32`` was still in global placement after
+21 minutes, at an overflow of 0.15 and an estimated worst setup slack of
+-2,381.7 ps, when it was stopped for lack of time. Its macro placement took
+14 minutes. Neither routed top was checked for equivalence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - blocks
+     - cells (synthesis, top)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - equivalence
+     - make target
+   * - ``svl_fe``, P = 32
+     - ``svl_fe_iq`` x2, ``svl_fe_agc`` x2, ``svl_fe_los``,
+       ``svl_fe_frac`` x4, ``svl_fe_dc`` x4
+     - 29,877
+     - 425,537 um²
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 462
+     - not reported
+     - not run
+     - ``make pnr-unit RUN=svl_fe_P32``
+   * - ``svl_cpr``, P = 32, built for 2,750 ps
+     - ``svl_cpr_vv`` x2, ``svl_cpr_dpll`` x2, ``svl_cpr_rotate`` x2
+     - 201,237
+     - 790,371 um²
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not run
+     - ``make pnr-unit RUN=svl_cpr_P32``
+
+The first layout of ``svl_cpr_P32`` stopped at the power grid, before
+``syn/pnr/block_pdn.tcl`` was added. The row above is its second run, with
+``PNR_RESUME=1``, which placed the macros again.
+
+Two ways forward remain untried. The blocks were laid out with their pins
+one track apart, so wider pin spacing on the blocks is the first thing to try
+against the violations at their edges. The macro placer and the global
+placement of ``svl_cpr_P32`` need about an hour of the shared machine, so
+that unit should run when the machine is quiet, or with the blocks placed by
+a script.
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
