@@ -156,7 +156,9 @@ failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
 A layout by sub-modules leaves out the logic of the unit that lies outside
 them: the pipeline registers of the side band in every unit, the input
 widening and output reordering of ``svl_cd``, the delay line of ``svl_eq``
-and the polar CORDIC of each lane of ``svl_cpr``.
+and the polar CORDIC of each lane of ``svl_cpr``. The rows ``svl_cpr_P32``
+and ``svl_fe_P32`` lay out that logic of ``svl_cpr`` and ``svl_fe`` over
+their sub-modules (see Units over hard blocks).
 
 Units over hard blocks
 ----------------------
@@ -1242,7 +1244,11 @@ Not run
   tests either.
 - Layout of ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` as whole
   units, and of the top glue. These units are laid out by sub-modules, and
-  the logic between their sub-modules is not laid out (see Blocks).
+  the logic between their sub-modules is not laid out (see Blocks). The
+  layouts of ``svl_fe`` and ``svl_cpr`` over hard blocks did not pass (see
+  Units over hard blocks). ``svl_cd`` and ``svl_eq`` were not tried that way,
+  because some of their blocks at full size (``svl_cd_cmul`` at N = 128,
+  ``svl_eq_fir`` at 16 symbols) had no routed layout in this build.
   ``svl_interp`` with 444,862 cells, the largest unit that was laid out
   whole, took 70 minutes on four cores with a peak of 6.9 GB in detailed
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
@@ -1263,6 +1269,8 @@ Summary
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
 ``svl_cpr`` are laid out by their sub-modules, and three sub-modules of
 ``svl_cd`` and ``svl_eq`` with fewer identical copies. Every block that was laid out meets the pass criteria.
+The rows ``svl_fe_P32`` and ``svl_cpr_P32``, which lay out these two units
+whole over their sub-modules as hard blocks, do not pass yet.
 The two sections of ``svl_cd`` with groups of 2 points have more ports than
 their die edge holds and are not laid out.
 The equivalence of each routed netlist with its RTL is given under
