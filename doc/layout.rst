@@ -199,8 +199,7 @@ flow's own power grid check is switched off, so nothing fails on it. These
 layouts therefore cover timing and routing of the signals, not the supply.
 
 The logic of ``svl_cd`` and ``svl_eq`` outside their sub-modules is not laid
-out, because some of their blocks are only laid out at reduced sizes or not
-at all (see Not run).
+out (see Not run).
 
 Constraints
 -----------
@@ -1246,9 +1245,9 @@ Not run
   units, and of the top glue. These units are laid out by sub-modules, and
   the logic between their sub-modules is not laid out (see Blocks). The
   layouts of ``svl_fe`` and ``svl_cpr`` over hard blocks did not pass (see
-  Units over hard blocks). ``svl_cd`` and ``svl_eq`` were not tried that way,
-  because some of their blocks at full size (``svl_cd_cmul`` at N = 128,
-  ``svl_eq_fir`` at 16 symbols) had no routed layout in this build.
+  Units over hard blocks). ``svl_cd`` and ``svl_eq`` were not tried that way
+  in the time at hand, and ``svl_eq_fir`` at 16 symbols has no layout of its
+  own to serve as a block.
   ``svl_interp`` with 444,862 cells, the largest unit that was laid out
   whole, took 70 minutes on four cores with a peak of 6.9 GB in detailed
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
