@@ -12,12 +12,13 @@ SLACK = re.compile(r"^slack (\S+) (\S+) worst (\S+) total (\S+)$")
 NETS = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells all (\d+) logic (\d+)$")
 MACROS = re.compile(r"^macros all (\d+) timed (\d+)$")
+SUPPLY = re.compile(r"^supply pins of macros all (\d+) connected (\d+)$")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
 
 def read_signoff(path):
     slacks = {}
-    nets = cells = macros = None
+    nets = cells = macros = supply = None
     for line in path.read_text().splitlines():
         if match := SLACK.match(line):
             corner, check, worst, total = match.groups()
@@ -28,7 +29,9 @@ def read_signoff(path):
             cells = tuple(int(value) for value in match.groups())
         elif match := MACROS.match(line):
             macros = tuple(int(value) for value in match.groups())
-    return slacks, nets, cells, macros
+        elif match := SUPPLY.match(line):
+            supply = tuple(int(value) for value in match.groups())
+    return slacks, nets, cells, macros, supply
 
 
 def count_drc(path):
@@ -51,7 +54,7 @@ def main():
         print(f"{args.name}: FAIL, " + ", ".join(misses))
         return 1
 
-    slacks, nets, cells, macros = read_signoff(signoff)
+    slacks, nets, cells, macros, supply = read_signoff(signoff)
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slacks:
@@ -68,6 +71,10 @@ def main():
         misses.append("no macro count")
     elif macros[1] < macros[0]:
         misses.append(f"{macros[0] - macros[1]} macros without a timing model")
+    if supply is None:
+        misses.append("no supply pin count")
+    elif supply[1] < supply[0]:
+        misses.append(f"{supply[0] - supply[1]} of {supply[0]} macro supply pins off the grid")
     violations = count_drc(drc)
     if violations:
         misses.append(f"{violations} router DRC violations")
@@ -81,7 +88,8 @@ def main():
         f"setup WNS/TNS WC {figure('WC', 'setup')} BC {figure('BC', 'setup')} ps, "
         f"hold WNS/TNS WC {figure('WC', 'hold')} BC {figure('BC', 'hold')} ps, "
         f"DRC {violations}, unrouted {nets[1] if nets else '?'}, "
-        f"macros {macros[0] if macros else '?'}"
+        f"macros {macros[0] if macros else '?'}, "
+        f"macro supply pins {f'{supply[1]}/{supply[0]}' if supply else '?'} on the grid"
     )
     if misses:
         print(f"{args.name}: FAIL, " + ", ".join(misses))
