@@ -27,8 +27,14 @@ export ADDITIONAL_GDS = $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.gds)
 export WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_WC.lib))
 export BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_BC.lib))
 # The platform's grid stops with an error at the supply pins of such a block.
+# The blocks have a pin on every routing track of their edges, so the cells
+# and the top's straps keep further off them than off a register file.
 ifneq ($(strip $(PNR_BLOCKS)),)
 export PDN_TCL = $(PNR_SOURCE_DIR)/block_pdn.tcl
+export MACRO_PLACE_HALO = 8 8
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
+export POST_PDN_TCL = $(PNR_SOURCE_DIR)/block_halo.tcl
 endif
 
 # FLOORPLAN AND PLACEMENT
