@@ -5,6 +5,7 @@
 set block [ord::get_db_block]
 set halo_x [ord::microns_to_dbu $::env(MACRO_ROWS_HALO_X)]
 set halo_y [ord::microns_to_dbu $::env(MACRO_ROWS_HALO_Y)]
+set strap_layers {M5 M6} ;# straps of block_pdn.tcl
 set zones {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -25,7 +26,7 @@ foreach net [$block getNets] {
   }
   foreach swire [$net getSWires] {
     foreach shape [$swire getWires] {
-      if {![$shape isVia] && [$shape getWireShapeType] eq "FOLLOWPIN"} {
+      if {![$shape isVia] && [[$shape getTechLayer] getName] ni $strap_layers} {
         continue
       }
       set pieces [list [list [$shape xMin] [$shape yMin] [$shape xMax] [$shape yMax]]]
