@@ -63,6 +63,8 @@ Settings
    * - register file macros
      - ``fakeregfile_32x46``, ``_64x64`` and ``_128x64`` through
        ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, halo 2 um by 2 um
+   * - hard blocks (``PNR_BLOCKS``)
+     - cells 8 um, rows and power grid 6 um off each macro
    * - core utilization
      - 45%, aspect ratio 1, 2 um margin
    * - pin spacing
@@ -178,12 +180,19 @@ steps.
   instance must carry the parameters of its block's row, which
   ``syn/pnr/box_params.py`` checks before it drops them from the netlist.
 - The top is laid out with the shared configuration and SDC. ``PNR_BLOCKS``
-  adds the abstracts as macros, in the same way as the register file macros
-  and with the same halo, and each corner reads the block model of that
-  corner. The blocks' GDS is given to the merge of the final GDS.
+  adds the abstracts as macros, in the same way as the register file macros,
+  and each corner reads the block model of that corner. The blocks' GDS is
+  given to the merge of the final GDS.
+- The blocks have a pin on every routing track of their edges. With
+  ``PNR_BLOCKS`` set, the cells of the top keep 8 um off each macro, and its
+  rows and power grid 6 um. The grid is built up to the block outlines and
+  ``syn/pnr/block_halo.tcl`` then cuts its shapes back to the halo edge and
+  removes the vias in the halo, to keep the tracks to the pins free.
 - The report check is the same as for every block. The sign-off report also
   counts the macros and those of them that have a timing model, and the check
-  fails on any macro without one.
+  fails on any macro without one. It also counts the supply pins of the
+  macros and those that a wire or via of the grid's own net touches on the
+  pin's layer, and the check fails on any supply pin off the grid.
 - The routed top is checked for equivalence with the RTL of the unit, with
   the block modules boxed on both sides.
 
@@ -194,9 +203,16 @@ inside a block are signed off by the block's own layout. The abstract blocks
 every routing layer over the block, so the top routes around its blocks.
 
 Note that the power grid of the top does not reach the supply pins of the
-blocks. They lie on M6 inside the block, under the blocked layers, and the
-flow's own power grid check is switched off, so nothing fails on it. These
-layouts therefore cover timing and routing of the signals, not the supply.
+blocks. They are the M6 straps of the block's own grid, which end 2 um
+inside the block outline. The block routes signals on M7, so its abstract
+blocks M7 over the whole block and no via from the top can land on the
+straps, and the platform's grid stops there with an error (PDN-0006). The
+blocks therefore get no grid connection, and the report check fails on
+their supply pins. The IR drop analysis of the final report stops on those
+pins, so it is skipped for a unit with blocks. A block whose supply pins the top can reach must be laid
+out again, either with M6 as its top routing layer, so that top-level M7
+straps can land on its M6 straps, or with openings in the M6 obstruction of
+its abstract at the strap ends.
 
 The logic of ``svl_cd`` and ``svl_eq`` outside their sub-modules is not laid
 out (see Not run).
@@ -735,7 +751,8 @@ writing the two timing models, while the machine was shared. In the table
 of units, cells are those of the top alone, without the blocks, and the die
 holds the blocks.
 
-Neither unit passes. ``svl_fe_P32`` was routed but its detailed router
+Neither unit passes. The first layout of ``svl_fe_P32``, with its cells,
+rows and grid 2 um off the blocks, was routed but its detailed router
 stopped with 462 violations after five rounds, 31 of them shorts. Of
 these, 451 lie along three block edges (the lower edges of one
 ``svl_fe_iq`` and one ``svl_fe_agc`` and the upper edge of the other
@@ -748,6 +765,16 @@ of 3.8 GB in detailed routing. ``svl_cpr_P32`` was still in global placement aft
 21 minutes, at an overflow of 0.15 and an estimated worst setup slack of
 -2,381.7 ps, when it was stopped for lack of time. Its macro placement took
 14 minutes. Neither routed top was checked for equivalence.
+
+``svl_fe_P32`` was laid out again on ``5671f15``, with the cells 8 um and the
+rows and grid 6 um off each block, by ``make pnr-layout pnr-check
+RUN=svl_fe_P32`` on the netlist of the first run. Every net was routed with
+no router violation, and setup and hold are met at both corners (row
+below). The check fails only on the supply pins: none of the 26 supply pins
+of the 13 blocks touches the grid. The layout took 12 minutes on four cores
+with a peak of 4.2 GB. The routed top holds 194,064 logic cells against
+29,877 after synthesis, nearly all of them buffers that the repair steps put
+on the long wires between the blocks.
 
 .. list-table::
    :header-rows: 1
@@ -769,14 +796,15 @@ of 3.8 GB in detailed routing. ``svl_cpr_P32`` was still in global placement aft
        ``svl_fe_frac`` x4, ``svl_fe_dc`` x4
      - 29,877
      - 425,537 um²
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - 462
-     - not reported
+     - +95.9 / 0
+     - +1422.1 / 0
+     - +53.1 / 0
+     - +27.1 / 0
+     - 0
+     - 0
      - not run
-     - ``make pnr-unit RUN=svl_fe_P32``
+     - ``make pnr-unit RUN=svl_fe_P32`` (5671f15; 0 of 26 block supply
+       pins on the grid)
    * - ``svl_cpr``, P = 32, built for 2,750 ps
      - ``svl_cpr_vv`` x2, ``svl_cpr_dpll`` x2, ``svl_cpr_rotate`` x2
      - 201,237
@@ -794,9 +822,7 @@ The first layout of ``svl_cpr_P32`` stopped at the power grid, before
 ``syn/pnr/block_pdn.tcl`` was added. The row above is its second run, with
 ``PNR_RESUME=1``, which placed the macros again.
 
-Two ways forward remain untried. The blocks were laid out with their pins
-one track apart, so wider pin spacing on the blocks is the first thing to try
-against the violations at their edges. The macro placer and the global
+The macro placer and the global
 placement of ``svl_cpr_P32`` need about an hour of the shared machine, so
 that unit should run when the machine is quiet, or with the blocks placed by
 a script.
