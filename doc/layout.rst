@@ -206,7 +206,7 @@ Note that the power grid of the top does not reach the supply pins of the
 blocks. They are the M6 straps of the block's own grid, which end 2 um
 inside the block outline. The block routes signals on M7, so its abstract
 blocks M7 over the whole block and no via from the top can land on the
-straps, and the platform's grid stops there with an error (PDN-0006). The
+straps, and the platform's grid stops there with an error. The
 blocks therefore get no grid connection, and the report check fails on
 their supply pins. The IR drop analysis of the final report stops on those
 pins, so it is skipped for a unit with blocks. A block whose supply pins the top can reach must be laid
