@@ -63,6 +63,8 @@ Settings
    * - register file macros
      - ``fakeregfile_32x46``, ``_64x64`` and ``_128x64`` through
        ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, halo 2 um by 2 um
+   * - hard blocks (``PNR_BLOCKS``)
+     - cells 8 um, rows and power grid 6 um off each macro
    * - core utilization
      - 45%, aspect ratio 1, 2 um margin
    * - pin spacing
@@ -184,7 +186,64 @@ failed check stops the run at time zero (``svl_cd_fft`` at N = 64 does).
 A layout by sub-modules leaves out the logic of the unit that lies outside
 them: the pipeline registers of the side band in every unit, the input
 widening and output reordering of ``svl_cd``, the delay line of ``svl_eq``
-and the polar CORDIC of each lane of ``svl_cpr``.
+and the polar CORDIC of each lane of ``svl_cpr``. The rows ``svl_cpr_P32``
+and ``svl_fe_P32`` lay out that logic of ``svl_cpr`` and ``svl_fe`` over
+their sub-modules (see Units over hard blocks).
+
+Units over hard blocks
+----------------------
+
+``svl_cpr`` and ``svl_fe`` are also laid out whole at P = 32, with their
+sub-modules as hard blocks. Each block is the routed layout of its own row of
+``syn/pnr/runs.tsv``, and the unit has a row after them that names those rows
+in its fifth field. ``make pnr-unit RUN=<unit row>`` then runs the following
+steps.
+
+- Each block runs to its report check unless its abstract is already there.
+  The flow's abstract stage then reads the routed block with its parasitics
+  and writes an abstract LEF and one Liberty timing model per corner. These
+  and the block's GDS are kept in ``abstract/`` in the block's folder
+  (``make pnr-abstract RUN=<block row>``).
+- The unit is synthesized with the block modules as black boxes. Every boxed
+  instance must carry the parameters of its block's row, which
+  ``syn/pnr/box_params.py`` checks before it drops them from the netlist.
+- The top is laid out with the shared configuration and SDC. ``PNR_BLOCKS``
+  adds the abstracts as macros, in the same way as the register file macros,
+  and each corner reads the block model of that corner. The blocks' GDS is
+  given to the merge of the final GDS.
+- The blocks have a pin on every routing track of their edges. With
+  ``PNR_BLOCKS`` set, the cells of the top keep 8 um off each macro, and its
+  rows and power grid 6 um. The grid is built up to the block outlines and
+  ``syn/pnr/block_halo.tcl`` then cuts its shapes back to the halo edge and
+  removes the vias in the halo, to keep the tracks to the pins free.
+- The report check is the same as for every block. The sign-off report also
+  counts the macros and those of them that have a timing model, and the check
+  fails on any macro without one. It also counts the supply pins of the
+  macros and those that a wire or via of the grid's own net touches on the
+  pin's layer, and the check fails on any supply pin off the grid.
+- The routed top is checked for equivalence with the RTL of the unit, with
+  the block modules boxed on both sides.
+
+The slacks of the top therefore cover every path that enters or leaves a
+block, through the block's model, and every path between two blocks. The
+models hold the clock insertion delay of the block in their arcs. Paths
+inside a block are signed off by the block's own layout. The abstract blocks
+every routing layer over the block, so the top routes around its blocks.
+
+Note that the power grid of the top does not reach the supply pins of the
+blocks. They are the M6 straps of the block's own grid, which end 2 um
+inside the block outline. The block routes signals on M7, so its abstract
+blocks M7 over the whole block and no via from the top can land on the
+straps, and the platform's grid stops there with an error. The
+blocks therefore get no grid connection, and the report check fails on
+their supply pins. The IR drop analysis of the final report stops on those
+pins, so it is skipped for a unit with blocks. A block whose supply pins the top can reach must be laid
+out again, either with M6 as its top routing layer, so that top-level M7
+straps can land on its M6 straps, or with openings in the M6 obstruction of
+its abstract at the strap ends.
+
+The logic of ``svl_cd`` and ``svl_eq`` outside their sub-modules is not laid
+out (see Not run).
 
 Constraints
 -----------
@@ -773,6 +832,123 @@ Each block in the table meets the pass criteria, with the following history.
 row is copied from that run. ``svl_demap`` changed after its first layout
 (``e1f9d79`` on the equalizer branch, leaky averages of the noise estimator)
 and was laid out again on ``e2ad887`` (table of units at P = 32).
+
+Layouts over hard blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These layouts ran on ``d76219f`` in one build folder, with the steps of
+``make pnr-unit RUN=<run>`` run one after the other: ``pnr-blocks``,
+``pnr-synth``, ``pnr-layout`` and ``pnr-check``. Every block was laid out
+again for its abstract. ``svl_cpr_rotate``, ``svl_cpr_vv`` and the five blocks
+of ``svl_fe`` gave the same cells and slacks as their rows above.
+``svl_cpr_dpll`` changed since its row above and gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells (synthesis)
+     - cells (routed)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - time, memory
+   * - ``svl_cpr_dpll``, P = 32, built for 2,750 ps (``d76219f``)
+     - 106,508
+     - 121,752
+     - 35,589 um²
+     - +510.4 / 0
+     - +1856.2 / 0
+     - +45.5 / 0
+     - +15.7 / 0
+     - 0
+     - 0
+     - 5 min, 1.8 GB
+
+The flow's abstract stage took 1 to 15 minutes per block, nearly all of it in
+writing the two timing models, while the machine was shared. In the table
+of units, cells are those of the top alone, without the blocks, and the die
+holds the blocks.
+
+Neither unit passes. The first layout of ``svl_fe_P32``, with its cells,
+rows and grid 2 um off the blocks, was routed but its detailed router
+stopped with 462 violations after five rounds, 31 of them shorts. Of
+these, 451 lie along three block edges (the lower edges of one
+``svl_fe_iq`` and one ``svl_fe_agc`` and the upper edge of the other
+``svl_fe_agc``), where the top's wires reach the block pins. The
+extraction of the final report then stopped on the shorts, so the sign-off
+report was not written and the check fails on the missing reports. After
+global routing the worst setup slack at WC was +64.2 ps (estimated wires, no
+negative end point). That layout took 16 minutes on two cores, with a peak
+of 3.8 GB in detailed routing. ``svl_cpr_P32`` was still in global placement after
+21 minutes, at an overflow of 0.15 and an estimated worst setup slack of
+-2,381.7 ps, when it was stopped for lack of time. Its macro placement took
+14 minutes. Neither routed top was checked for equivalence.
+
+``svl_fe_P32`` was laid out again on ``5671f15``, with the cells 8 um and the
+rows and grid 6 um off each block, by ``make pnr-layout pnr-check
+RUN=svl_fe_P32`` on the netlist of the first run. Every net was routed with
+no router violation, and setup and hold are met at both corners (row
+below). The check fails only on the supply pins: none of the 26 supply pins
+of the 13 blocks touches the grid. The layout took 12 minutes on four cores
+with a peak of 4.2 GB. The routed top holds 194,064 logic cells against
+29,877 after synthesis, nearly all of them buffers that the repair steps put
+on the long wires between the blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - blocks
+     - cells (synthesis, top)
+     - die
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - equivalence
+     - make target
+   * - ``svl_fe``, P = 32
+     - ``svl_fe_iq`` x2, ``svl_fe_agc`` x2, ``svl_fe_los``,
+       ``svl_fe_frac`` x4, ``svl_fe_dc`` x4
+     - 29,877
+     - 425,537 um²
+     - +95.9 / 0
+     - +1422.1 / 0
+     - +53.1 / 0
+     - +27.1 / 0
+     - 0
+     - 0
+     - not run
+     - ``make pnr-unit RUN=svl_fe_P32`` (5671f15; 0 of 26 block supply
+       pins on the grid)
+   * - ``svl_cpr``, P = 32, built for 2,750 ps
+     - ``svl_cpr_vv`` x2, ``svl_cpr_dpll`` x2, ``svl_cpr_rotate`` x2
+     - 201,237
+     - 790,371 um²
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not routed
+     - not run
+     - ``make pnr-unit RUN=svl_cpr_P32``
+
+The first layout of ``svl_cpr_P32`` stopped at the power grid, before
+``syn/pnr/block_pdn.tcl`` was added. The row above is its second run, with
+``PNR_RESUME=1``, which placed the macros again.
+
+The macro placer and the global
+placement of ``svl_cpr_P32`` need about an hour of the shared machine, so
+that unit should run when the machine is quiet, or with the blocks placed by
+a script.
 
 Units with a single-cycle loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1384,7 +1560,11 @@ Not run
   tests either.
 - Layout of ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` as whole
   units, and of the top glue. These units are laid out by sub-modules, and
-  the logic between their sub-modules is not laid out (see Blocks).
+  the logic between their sub-modules is not laid out (see Blocks). The
+  layouts of ``svl_fe`` and ``svl_cpr`` over hard blocks did not pass (see
+  Units over hard blocks). ``svl_cd`` and ``svl_eq`` were not tried that way
+  in the time at hand, and ``svl_eq_fir`` at 16 symbols has no layout of its
+  own to serve as a block.
   ``svl_interp`` with 444,862 cells, the largest unit that was laid out
   whole, took 70 minutes on four cores with a peak of 6.9 GB in detailed
   routing. ``svl_cd`` and ``svl_eq`` are five to seven times larger.
@@ -1402,9 +1582,14 @@ Summary
 ``svl_foe`` whole at P = 8. ``svl_fe``, ``svl_cd``, ``svl_eq`` and
 ``svl_cpr`` are laid out by their sub-modules. ``svl_eq_fir`` is laid out
 with fewer identical symbols, and ``svl_cd_coef`` and ``svl_cd_cmul`` both
-with fewer identical copies and at their size in the small build. Every block that was laid out meets the pass criteria.
-The blocks with more ports than the die of their cells holds, the two
-sections of ``svl_cd`` with groups of 2 points and ``svl_cd_coef`` with four
-copies, are laid out on a die set by their ports.
+with fewer identical copies and at their size in the small build. Every block
+laid out by itself meets the pass criteria. The blocks with more ports than
+the die of their cells holds, the two sections of ``svl_cd`` with groups of 2
+points and ``svl_cd_coef`` with four copies, are laid out on a die set by
+their ports. The rows ``svl_fe_P32`` and ``svl_cpr_P32``, which lay out these
+two units whole over their sub-modules as hard blocks, do not pass.
+``svl_fe_P32`` routes with no DRC violation and meets setup and hold at both
+corners, but its grid reaches none of the blocks' supply pins.
+``svl_cpr_P32`` stopped in global placement.
 The equivalence of each routed netlist with its RTL is given under
 Equivalence.
