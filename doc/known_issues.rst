@@ -173,7 +173,20 @@ Targets and conflicts
   sub-modules (``make pnr``, ``doc/layout.rst``). Their RTL accepts no
   smaller P that would fit one layout, and the logic between their
   sub-modules (side pipes, the CD widening and reordering, the EQ delay line,
-  the CPR polar CORDICs) has no passing layout. HIERARCHICAL_PLACEHOLDER
+  the CPR polar CORDICs) has no passing layout. Laid out over its
+  sub-modules as hard blocks (two attempts, ``make pnr-unit
+  RUN=svl_fe_P32``), ``svl_fe`` routes with no DRC violation and no unrouted
+  net and meets setup (+95.9 and +1422.1 ps) and hold (+53.1 and +27.1 ps) at
+  WC and BC, but 0 of the 26 supply pins of its 13 blocks touch the grid. The
+  blocks' supply straps are on M6 under M7, which the blocks use for
+  signals, so no via from the top can reach them. Laying the blocks out with
+  M6 as their top routing layer, or with openings in the abstract's M6
+  blockage at the strap ends, would allow it. Its routed top was not checked
+  for equivalence, and the flow's IR drop analysis is skipped for a unit over
+  hard blocks. ``svl_cpr`` over its blocks (``RUN=svl_cpr_P32``) stopped in
+  global placement after about an hour at an estimated -2,382 ps, and
+  ``svl_cd`` and ``svl_eq`` were not tried, since their real sub-modules
+  (``svl_eq_fir`` at 16 symbols) were not all laid out.
   ``svl_eq_fir`` (``SYMS`` 4) is laid out with fewer identical symbols than
   the small build has. ``svl_cd_cmul`` and ``svl_cd_coef`` are laid out at
   their small-build size as well (N = 128, four copies).
