@@ -184,9 +184,9 @@ Targets and conflicts
   blockage at the strap ends, would allow it. Its routed top was not checked
   for equivalence, and the flow's IR drop analysis is skipped for a unit over
   hard blocks. ``svl_cpr`` over its blocks (``RUN=svl_cpr_P32``) stopped in
-  global placement after about an hour at an estimated -2,382 ps, and
-  ``svl_cd`` and ``svl_eq`` were not tried, since their real sub-modules
-  (``svl_eq_fir`` at 16 symbols) were not all laid out.
+  global placement after about an hour at an estimated -2,382 ps.
+  ``svl_cd`` and ``svl_eq`` were not laid out over hard blocks, and
+  ``svl_eq_fir`` at its 16 symbols has no layout.
   ``svl_eq_fir`` (``SYMS`` 4) is laid out with fewer identical symbols than
   the small build has. ``svl_cd_cmul`` and ``svl_cd_coef`` are laid out at
   their small-build size as well (N = 128, four copies).
