@@ -220,7 +220,12 @@ steps.
   counts the macros and those of them that have a timing model, and the check
   fails on any macro without one. It also counts the supply pins of the
   macros and those that a wire or via of the grid's own net touches on the
-  pin's layer, and the check fails on any supply pin off the grid.
+  pin's layer, and the check fails on any supply pin off the grid. The
+  count holds for the register-file macros of every block as well.
+  ``svl_demap`` laid out again with it (``make pnr-synth pnr-layout pnr-check
+  RUN=svl_demap_P32``
+  on ``2f66248``) gave the figures of its row and all 70 supply pins of its
+  35 macros on the grid.
 - The routed top is checked for equivalence with the RTL of the unit, with
   the block modules boxed on both sides.
 
