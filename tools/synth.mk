@@ -1,5 +1,8 @@
 # SLOW CORNER, RVT
 GATESYN ?= gatesyn
+# The machine sets FLOW_HOME; a shell started without its environment gets the
+# same install folder.
+FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
