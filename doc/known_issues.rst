@@ -192,6 +192,9 @@ Targets and conflicts
   their small-build size as well (N = 128, four copies).
 - The second hold pass of the shared layout settings came after the first
   layouts, and the blocks laid out before it were not laid out again.
+- The routed ``svl_cpr_dpll`` of the current RTL is not proved equal to its
+  RTL (no answer in 3000 s, ``make pnr-equiv RUN=svl_cpr_dpll_P32``). Its
+  layout before the two-rule aid gate was proved.
 - The routed ``svl_cpr_vv`` at P = 32 is not proved equal to its RTL. The
   direct check gave no answer in 1800 s. In two steps the routed netlist is
   proved against the synthesized one, but the synthesized netlist against

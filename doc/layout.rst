@@ -874,6 +874,12 @@ of ``svl_fe`` gave the same cells and slacks as their rows above.
      - 0
      - 5 min, 1.8 GB
 
+Its routed netlist is not yet proved equal to the RTL. The direct check
+(``make pnr-equiv RUN=svl_cpr_dpll_P32 PNR_EQUIV_RSS=6 PNR_EQUIV_WALL=3000``)
+ended with no answer at its 3000 s budget, with 13,086 compare points open,
+the frequency outputs among them. The layout of ``fb1c673`` above was proved
+on the RTL before the two-rule aid gate.
+
 The flow's abstract stage took 1 to 15 minutes per block, nearly all of it in
 writing the two timing models, while the machine was shared. In the table
 of units, cells are those of the top alone, without the blocks, and the die
