@@ -6,6 +6,10 @@ soft bits to an FEC decoder over AXI4-Stream. One 320 MHz clock runs the ADC
 interface, the datapath and the APB4 register port. The small build (P = 32)
 serves 10.24 GBd and the large build (P = 96) 30.72 GBd.
 
+This is release 1.0. Every feature of the requirements is in the RTL and
+tested at the top (`doc/test_plan.rst`). The sign-off steps that fall short
+of the requirements are named under Known issues with their best figures.
+
 ```
 adc -> fe -> cd -> interp -> ebuf -> eq -> foe -> cpr -> pilot -> demap -> AXI4-Stream
               |       ^        |      ^              |
@@ -69,12 +73,13 @@ simulator of record, and the coverage set `COV_TESTS` on Verilator as well),
 every test on Verilator. `.ci/run` installs the Python packages of
 `dv/requirements.txt` first. Single tests run as `make sim-NAME` or
 `make sim-verilator-NAME`. The tools and their versions are listed in
-`tools/README.rst`. `.ci/run` from a clean clone, held to two cores of an
-otherwise busy 8-core machine (`taskset`), took 3,016 s with 322 test results
-passed and 5 known failures, and its processes used 5,970 s of CPU time. On
-all eight cores of the same machine, shared with other jobs, it took 1,105 s
-and 5,660 s of CPU time. Both runs predate the top-level carrier step test
-(`top_step`, about 93 s of CPU time on the simulator of record).
+`tools/README.rst`. A test listed in `dv/known_failures.txt` fails CI
+unless it fails with the message its entry gives. `.ci/run` from a clean
+clone, with an empty environment but PATH and on all six cores of a machine
+shared with other jobs, took 1,427 s with 330 test results passed and 6 known
+failures, and its processes used 6,659 s of CPU time (commit `0273663`). An
+earlier tree, held to two cores of an otherwise busy 8-core machine
+(`taskset`), took 3,016 s and 5,970 s of CPU time.
 
 Long measurements run outside CI: `make timing-sweep`, `make timing-sweep96`,
 `make cpr-capture`, `make cpr-jitter`, `make cpr-aid`, `make cpr-reach`,
@@ -150,7 +155,7 @@ Verification beyond the tests, each run by `make ci`:
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage on Verilator, coverage set `COV_TESTS` | 98.9% of lines and 97.9% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
+| line and branch coverage on Verilator, coverage set `COV_TESTS` | 98.9% of lines and 97.8% of branch arms; every cover point of the test plan hit | `coverage-report` (`doc/coverage.rst`) |
 | SymbiYosys proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip path) | all proved by induction | `formal` (`doc/formal.rst`) |
 | 30 deliberate RTL faults | 23 killed, 5 proved equivalent (three by a miter in SymbiYosys), 2 waived, none survive | `mutants`, `mutants-equiv` (`doc/mutants.rst`) |
 
@@ -174,22 +179,50 @@ rotator), `svl_tloop`, `svl_regs`, `svl_mon`, `svl_pilot`, `svl_demap` and
 `svl_cpr_loop` are laid out whole at P = 32 and `svl_foe` at P = 8.
 `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` accept no smaller P that would fit
 one layout, so they are laid out by their sub-modules at the small build's
-parameters, with fewer identical copies where a block repeats one slice
-(`svl_cd_cmul`, `svl_cd_coef`, `svl_eq_fir`). Every block laid out has every
-net routed, no router DRC violation and positive setup and hold slack at WC
-and BC. Two transform sections of `svl_cd` (groups of two points) stopped at
-pin placement and are not laid out, and the logic between the sub-modules of
-those four units is not laid out (known issues). The routed netlists were
-proved equal to their RTL by the equivalence checker, but for `svl_interp` at
-P = 32 (proved at P = 8 instead), `svl_eq_grad` (no answer in 900 s) and the
-blocks not yet checked that `doc/layout.rst` lists. The whole-design netlist
-has not been simulated (it would need 130 to 145 GB). The synthesized
-netlists of `svl_demap`, `svl_pilot`, `svl_fe`, `svl_foe` and the timing loop
-with its interpolator and EB pass one unit test each, and the netlists of
-every unit that drives a control output or status of the top, or of the
-sub-modules that drive it in `svl_cd`, `svl_eq` and `svl_cpr`, leave reset
-with every control output known from an unknown start.
+parameters. `svl_eq_fir` runs with fewer identical symbols, and `svl_cd_cmul`
+and `svl_cd_coef` both with fewer copies and at full size. Blocks with more
+ports than the die of their cells holds get a die edge set by their port
+count. Every block laid out by itself has every net routed, no router DRC
+violation and positive setup and hold slack at WC and BC. `svl_fe` and
+`svl_cpr` were also laid out whole over their sub-modules as hard blocks
+(`make pnr-unit RUN=svl_fe_P32`, `RUN=svl_cpr_P32`), which does not pass yet
+(known issues). The routed netlists are proved equal to their RTL by the
+equivalence checker, directly or in two steps through the synthesized
+netlist (`make pnr-equiv-steps`), but for `svl_cpr_vv` and the current
+`svl_cpr_dpll` (no answer). The
+whole-design netlist has not been simulated (it would need 130 to 145 GB).
+The synthesized netlists of `svl_demap`, `svl_pilot`, `svl_fe`, `svl_foe` and
+the timing loop with its interpolator and EB pass one unit test each, and
+the netlists of every unit that drives a control output or status of the
+top, or of the sub-modules that drive it in `svl_cd`, `svl_eq` and
+`svl_cpr`, leave reset with every control output known from an unknown
+start.
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+`doc/known_issues.rst` lists every failing test, missed target and weakness
+with its reason and the make target that shows it. None of them is a hang or
+a corruption of data at the reset values or the bring-up of
+`doc/interface.rst`. The main ones:
+
+- The DPLL at the stated gains (Kp = 2^-4 at P = 32) has a pole at -1 and
+  misses the 0.3 dB jitter penalty (`cpr-jitter`, `sim-cpr_targets`). The
+  small build's reset gain is Kp = 2^-5.
+- `svl_cpr` meets 320 MHz at P = 32 only when synthesis aims at 2,750 ps
+  (`make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750`).
+- After the odd-parity relock of the large build the RMS timing error is
+  0.0205 UI against 0.02 UI (`sim-tlock96`).
+- Three top-level runs at 16 dB show one wrong symbol in about 19,200, each
+  traced to channel noise on the bit-true model and the floating-point
+  receiver (`cpr-event`).
+- A pilot error limit near the window size (`PILOT_CTRL.ERR_LIMIT` 63) lets a
+  slipping carrier loop keep every lock bit set until the reopen rule acts.
+  The reset limit of 8 does not (`doc/interface.rst`).
+- Sign-off: the logic between the sub-modules of `svl_fe`, `svl_cd`,
+  `svl_eq` and `svl_cpr` has no passing layout. Over its sub-modules as hard
+  blocks `svl_fe` routes clean and meets timing at both corners, but its
+  grid reaches none of the 26 block supply pins after two attempts, and
+  `svl_cpr` stopped in global placement. `svl_cpr_vv` and the current
+  `svl_cpr_dpll` are not proved equal to their RTL, no top-level test runs on a whole-design netlist, and sixteen
+  rows of the large build's bottom-up synthesis predate the last change to
+  `svl_pkg`.
