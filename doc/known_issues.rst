@@ -317,6 +317,21 @@ Verification gaps
   with three seeds on the RTL bit for bit against it). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
 - No test runs V&V enabled at a 0.1/T offset with the estimator off.
+- Ten of the twenty rows of Requests that meet in ``doc/interface.rst`` have
+  no test: an interrupt event meeting a clearing write or an ``IRQ_ENABLE``
+  write, a snapshot meeting a counter increment, an EB fill extreme or a
+  relock, a tap snapshot meeting a tap update or an equalizer restart, LOS
+  rising with a clearing write, a commit while LOS is set, and a relock right
+  after LOS.
+- The ``PILOT_LOSS`` arming edge and the rule that a start never sets
+  ``PILOT_LOSS`` have no test. The EB fill minimum and maximum,
+  ``SNAP_FE_IQ`` and ``SNAP_TL_METRIC`` are not checked at the top.
+- The ``tuser`` pilot lock bits and ``STATUS.CPR_LOCK`` can be set while the
+  equalizer is still in a blind phase. Only ``SNAP_EQ`` showing DD-LMS tells
+  that the link is fully up.
+- The 16QAM chain model is shown bit-exact with the RTL only at P = 96 up to
+  pilot lock (``make sim-top_qam_bittrue96``), and the 16QAM penalty of
+  ``make ber-sweep-16qam`` rests on that model.
 - CI runs every test on the simulator of record but only the coverage set
   ``COV_TESTS`` on Verilator, so a fault that only Verilator would expose in
   the other tests is found only by ``make test-verilator``, outside CI. The
