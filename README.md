@@ -7,8 +7,9 @@ interface, the datapath and the APB4 register port. The small build (P = 32)
 serves 10.24 GBd and the large build (P = 96) 30.72 GBd.
 
 This is release 1.0. Every feature of the requirements is in the RTL and
-tested at the top (`doc/test_plan.rst`). The sign-off steps that fall short
-of the requirements are named under Known issues with their best figures.
+has a top-level test (`doc/test_plan.rst`). The sign-off steps that fall
+short of the requirements, and the verification gaps, are named under Known
+issues with their best figures.
 
 ```
 adc -> fe -> cd -> interp -> ebuf -> eq -> foe -> cpr -> pilot -> demap -> AXI4-Stream
