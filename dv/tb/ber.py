@@ -74,9 +74,14 @@ def bits(word, lsb, width):
     return (word >> lsb) & ((1 << width) - 1)
 
 
+def reset_words(p):
+    """Reset value of every register of build P, by address."""
+    return {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
+
+
 def reset_fields(p):
     """Unit fields at the register reset values of build P, decoded from the register map."""
-    word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
+    word = reset_words(p)
     fe, tl, eq = word[regs.FE_CTRL], word[regs.TL_CTRL], word[regs.EQ_CTRL]
     los, lock, cent = word[regs.FE_LOS], word[regs.TL_LOCK], word[regs.TL_CENT]
     cma, conv, foe = word[regs.EQ_CMA_LEN], word[regs.EQ_CONV], word[regs.FOE_CTRL]
@@ -131,7 +136,7 @@ def qam16_cpr_writes(p):
     """The small build's 16QAM carrier writes of the bring-up, as (address, word) pairs."""
     if p != 32:
         return []
-    word = {addr: value for addr, (value, _) in regs.reset_values(p)[0].items()}
+    word = reset_words(p)
     reopen = (word[regs.CPR_REOPEN] & ~0xFFFF) | QAM16_REOPEN_THRESH
     aid = (word[regs.CPR_AID] & ~0xF0) | (QAM16_AID_SHIFT << 4)
     return [(regs.CPR_REOPEN, reopen), (regs.CPR_AID, aid)]
