@@ -22,6 +22,11 @@ package svl_pkg;
   localparam int BULK_DELAY = 32;  // CD bulk delay of every coefficient set and bypass
   localparam int EQ_TAPS = 15;
   localparam int EQ_CENTRE = 7;
+  localparam int FD_TAPS = 65;  // frequency-domain equalizer, T/2 taps per filter
+  localparam int FD_CENTRE = 32;
+  localparam int FD_ROUND = 32;  // valid blocks per adaptation engine round
+  localparam int FD_U_MIN_LOG2 = 5;  // update interval U = 2**u_log2, 32..256
+  localparam int FD_U_MAX_LOG2 = 8;
   localparam int SYM_ONE = 512;  // nominal QPSK component amplitude at the EQ output
   // 16QAM levels are +/-1 and +/-3 steps, with the QPSK mean power. Pilots in a
   // 16QAM payload sit on the outer corners (+/-3 steps).
@@ -58,6 +63,8 @@ package svl_pkg;
   localparam int LAT_INTERP = 10;
   localparam int LAT_EB = 2;
   localparam int LAT_EQ = 10;
+  localparam int LAT_FDEQ = 40;
+  localparam int LAT_PILOT_FD = 1;  // extra pilot delay of the +/-12 symbol X/Y realignment
   localparam int LAT_FOE = 8;
   localparam int LAT_CPR = 37;
   localparam int LAT_CPR_ERR = 38;  // CPR input to equalizer error output
@@ -68,13 +75,17 @@ package svl_pkg;
     return 2 * p + OVERLAP;
   endfunction
 
-  function automatic int lat_pilot(int p);
-    return (PILOT_MAX + p - 1) / p + 6;
+  function automatic int lat_pilot(int p, int eq_fd = 0);
+    return (PILOT_MAX + p - 1) / p + 6 + (eq_fd != 0 ? LAT_PILOT_FD : 0);
   endfunction
 
-  function automatic int lat_total(int p);
-    return LAT_FE + LAT_CD + LAT_INTERP + LAT_EB + LAT_EQ + LAT_FOE + LAT_CPR + lat_pilot(p) +
-        LAT_DEMAP;
+  function automatic int lat_eq(int eq_fd);
+    return eq_fd != 0 ? LAT_FDEQ : LAT_EQ;
+  endfunction
+
+  function automatic int lat_total(int p, int eq_fd = 0);
+    return LAT_FE + LAT_CD + LAT_INTERP + LAT_EB + lat_eq(eq_fd) + LAT_FOE + LAT_CPR +
+        lat_pilot(p, eq_fd) + LAT_DEMAP;
   endfunction
 
   // SAMPLES
@@ -122,6 +133,7 @@ package svl_pkg;
     logic      epoch;
     err_mode_e mode;    // error the equalizer wants for this block
     logic      usable;  // equalizer past its X-only phase
+    logic      mark;    // block whose errors the frequency-domain equalizer takes
   } sym_side_t;
 
   // CONFIGURATION
@@ -158,6 +170,7 @@ package svl_pkg;
     logic [4:0]  cent_shift;     // tap-centroid gain 2**-cent_shift
     logic [7:0]  cent_dead;      // tap-centroid dead band
     logic [15:0] acq_timeout;    // blocks without lock that restart acquisition, 0 never
+    logic        ted_det;        // determinant form of the detector
   } cfg_tl_t;
 
   typedef struct packed {
@@ -173,6 +186,21 @@ package svl_pkg;
     logic [7:0]  conv_count;      // updates below conv_thresh that end X-only CMA
     logic [15:0] corr_thresh;     // X/Y output correlation that re-seeds Y
   } cfg_eq_t;
+
+  typedef struct packed {
+    logic        freeze;
+    logic        dd_en;
+    logic [3:0]  u_log2;          // update every 2**u_log2 valid blocks
+    logic [4:0]  mu_cma_shift;
+    logic [4:0]  mu_dd_shift;
+    logic [4:0]  mu_rde_shift;
+    logic [15:0] cma_x_updates;   // X-only CMA time-out
+    logic [15:0] cma_xy_updates;  // length of the joint CMA phase
+    logic [15:0] rde_updates;     // length of the RDE phase (16QAM)
+    logic [15:0] conv_thresh;     // X-only dispersion threshold
+    logic [7:0]  conv_count;      // updates below conv_thresh that end X-only CMA
+    logic [15:0] corr_thresh;     // X/Y output correlation that re-seeds Y
+  } cfg_fdeq_t;
 
   typedef struct packed {
     logic               en;
@@ -215,6 +243,7 @@ package svl_pkg;
     cfg_cd_t    cd;
     cfg_tl_t    tl;
     cfg_eq_t    eq;
+    cfg_fdeq_t  fdeq;
     cfg_foe_t   foe;
     cfg_cpr_t   cpr;
     cfg_pilot_t pilot;

@@ -3,6 +3,7 @@ module svl_top
   import svl_pkg::*;
 #(
     parameter int P = 32,
+    parameter int EQ_FD = 0,  // frequency-domain equalizer in place of the 15-tap one
     localparam int ADC_BUS_W = 2 * P * ADC_W,
     localparam int TDATA_W = P * 2 * LLR_SLOTS * LLR_W,
     localparam int TUSER_W = 2 * P + 4
@@ -421,6 +422,7 @@ module svl_top
   );
 
   `SVL_ASSERT_INIT(a_p_supported, P == 32 || P == 96)
+  `SVL_ASSERT_INIT(a_eq_fd_supported, EQ_FD == 0)
   `SVL_ASSERT(a_tvalid_known, !$isunknown(m_axis_tvalid_o), clk_i, rst_n)
   `SVL_ASSERT(a_irq_known, !$isunknown(irq_o), clk_i, rst_n)
 

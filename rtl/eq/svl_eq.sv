@@ -193,12 +193,13 @@ module svl_eq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side2_q <= '{valid: 1'b0, epoch: 1'b0, mode: ERR_NONE, usable: 1'b0};
+      side2_q <= '{valid: 1'b0, epoch: 1'b0, mode: ERR_NONE, usable: 1'b0, mark: 1'b0};
     end else begin
       side2_q.valid  <= side1_q.valid;
       side2_q.epoch  <= side1_q.epoch;
       side2_q.mode   <= side1_q.valid ? phase_mode : ERR_NONE;
       side2_q.usable <= phase != PH_CMA_X;
+      side2_q.mark   <= 1'b0;
     end
   end
 

@@ -91,7 +91,7 @@ module svl_foe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side1_q <= '{valid: 1'b0, epoch: 1'b0, mode: ERR_NONE, usable: 1'b0};
+      side1_q <= '{valid: 1'b0, epoch: 1'b0, mode: ERR_NONE, usable: 1'b0, mark: 1'b0};
     end else begin
       side1_q <= side_i;
     end
