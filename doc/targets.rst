@@ -1,881 +1,495 @@
 Measured targets
 ================
 
-These are the measurements of the requirements' targets for carrier recovery,
-timing recovery and latency. Each figure names the make target that produced
-it. The long sweeps run outside CI. Each has a reduced CI test that measures
-some of its points with the same code and fails on a miss.
+The small build is P = 32 at 10.24 GBd and the large build P = 96 at
+30.72 GBd, both on one 320 MHz clock. The long sweeps run outside CI, and
+each has a reduced CI test that measures some of its points with the same
+code and fails on a miss. Every figure below names the make target that
+measured it. The targets are those of the requirements.
+
+Requirement targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - required
+     - measured
+     - make target
+   * - DPLL capture, small build, Kp = 2^-4, Ki = 2^-7, L = 32, QPSK,
+       estimator off
+     - 0.1/T
+     - -0.125/T to +0.1/T, BER 1e-3 at 10.51 to 10.72 dB
+     - ``cpr-capture``
+   * - DPLL penalty against the serial loop at BER 1e-3, fj = 1 MHz,
+       Aj 0 to 100 MHz, same settings
+     - 0.3 dB
+     - 0.54, 0.48 and 3.25 dB at Aj 0, 25 and 50 MHz, BER 1e-3 not reached
+       from 75 MHz (missed)
+     - ``cpr-jitter``
+   * - DPLL penalty, large build at the small build's loop bandwidth
+     - reported
+     - -0.02, -0.06, 0.18 and 2.36 dB at Aj 0, 25, 50 and 75 MHz, BER 1e-3
+       not reached at 100 MHz
+     - ``cpr-jitter``
+   * - whole-chain penalty against the floating-point twin at BER 1e-3, QPSK
+     - 0.5 dB
+     - +0.02 dB (twin 10.33 dB, chain 10.36 dB)
+     - ``ber-sweep``
+   * - the same, 16QAM
+     - 1.0 dB
+     - +0.27 dB (twin 17.46 dB, chain 17.73 dB)
+     - ``ber-sweep-16qam``
+   * - timing lock, 100 to 500 ppm with sinusoidal jitter, 12 dB
+     - 20,000 symbols
+     - 11,072 (small), 19,387 (large)
+     - ``timing-sweep``, ``timing-sweep96``
+   * - samples lost or repeated in 200,000 symbols per seed
+     - none
+     - none in either build
+     - ``timing-sweep``, ``timing-sweep96``
+   * - RMS timing error after lock against the channel's true phase
+     - 2% UI
+     - 1.09% (small), 0.82% (large). After the odd-parity relock of the
+       large build 2.05% (missed)
+     - ``timing-sweep``, ``timing-sweep96``, ``sim-tlock96``
+   * - ADC-to-LLR latency, EB excluded, constant and in a register
+     - 200 cycles (large build)
+     - 132 (large), 137 (small), equal to ``LATENCY``
+     - ``sim-top96``, ``sim-top_gaps``
+   * - overlap-save SQNR against numpy.fft, worst case
+     - 35 dB
+     - 44.0 dB (small), 43.2 dB (large)
+     - ``sim-cd_sqnr``, ``sim-cd_sqnr96``
 
 Carrier recovery
 ----------------
 
-We measure the parallel DPLL on the bit-true model of ``svl_cpr``
-(``dv/model/cpr.py``) and the serial DPLL of the reference paper (Section 2.2
-of "A Novel Low-Latency Parallel Architecture for Digital PLL with Application
-to Ultra-High Speed Carrier Recovery Systems") at Kp = 0.12 and Ki = 0.001 in
-floating point, on the same symbols and noise. The serial loop rotates symbol
-n by psi(n-1), the phase its error is measured against. The sweeps run on the
-model because a point takes tens of thousands of blocks.
-``test_model_at_sweep_points`` (``make sim-cpr_targets`` and
-``make sim-cpr_targets96``) drives the unit with the sweeps' own stimulus at
-three points per build, including the 0.1/T capture point and the 100 MHz
-jitter point, and every output symbol and equalizer error equals the model's.
+The sweeps run on the bit-true model of ``svl_cpr`` (``dv/model/cpr.py``),
+because a point takes tens of thousands of blocks. ``make sim-cpr_targets``
+and ``make sim-cpr_targets96`` drive the unit with the sweeps' own stimulus
+at three points per build, among them the 0.1/T capture point and the
+100 MHz jitter point, and every output symbol and equalizer error equals the
+model's. The reference is the serial DPLL of Section 2.2 of "A Novel
+Low-Latency Parallel Architecture for Digital PLL with Application to
+Ultra-High Speed Carrier Recovery Systems" at Kp = 0.12 and Ki = 0.001 in
+floating point, on the same symbols and noise.
 
-The stimulus is QPSK of unit power with complex Gaussian noise at
-SNR = 2/sigma^2 for symbols of energy 2 (Es/N0), quantized to the unit's
-12-bit input at +/-512 per component. V&V and the frequency estimator are off
-and l = 1. The frequency aid runs at its reset settings (``aid_shift`` 3,
-``aid_count`` 16, ``aid_thresh`` 1049, ``nolock_blocks`` 1536,
-``reopen_thresh`` 2048 at P = 32 and 640 at P = 96, ``reopen_shift`` 9,
-``reopen_count`` 64). A point runs 120,000 symbols, and bit errors are
-counted over the last 100,000 after a 20,000-symbol acquisition, with the one
-quadrant that fits the whole window best. A cycle slip therefore counts as
-errors. The SNR at BER 1e-3 is found by stepping the SNR from 9 dB in steps
-of 0.5 dB and interpolating log BER between the two points around 1e-3.
-While the BER is above 2e-2 the search steps by 2 dB, and once such a step
-crosses 1e-3 it walks that interval again in 0.5 dB steps, so that a slip at
-the low end does not bend the interpolation over 2 dB. Offsets
-run from -0.125/T to +0.125/T in steps of 0.025/T, and the frequency jitter is
-a sinusoid at fj = 1 MHz with peak Aj from 0 to 100 MHz in steps of 25 MHz.
-An offset counts as captured when BER 1e-3 is reached at 16 dB or below.
+- Stimulus: QPSK of unit power, SNR = 2/sigma^2, quantized to the unit's
+  12-bit input at +/-512 per component. V&V and the estimator are off, l = 1,
+  and the frequency aid runs at its reset settings.
+- A point runs 120,000 symbols. Errors are counted over the last 100,000
+  with the quadrant that fits the whole window best, so a cycle slip counts.
+- The SNR at BER 1e-3 is found by stepping from 9 dB in 0.5 dB steps (2 dB
+  while the BER is above 2e-2) and interpolating log BER. An offset counts as
+  captured when BER 1e-3 is reached at 16 dB or below.
+- Offsets run from -0.125/T to +0.125/T in steps of 0.025/T. The frequency
+  jitter is a sinusoid at fj = 1 MHz with peak Aj from 0 to 100 MHz in steps
+  of 25 MHz.
 
-.. list-table:: Settings
-   :header-rows: 1
+.. table:: Settings
 
-   * - setting
-     - P
-     - symbol rate
-     - Kp
-     - ``ki_shift``
-   * - small, stated
-     - 32
-     - 10.24 GBd
-     - 2^-4
-     - 7
-   * - small, for information
-     - 32
-     - 10.24 GBd
-     - 2^-5
-     - 7
-   * - large
-     - 96
-     - 30.72 GBd
-     - 2^-6
-     - 8
+   ===================== ==== ========= ====== ============
+   setting               P    rate      Kp     ``ki_shift``
+   ===================== ==== ========= ====== ============
+   small, stated         32   10.24 GBd 2^-4   7
+   small, reset value    32   10.24 GBd 2^-5   7
+   large                 96   30.72 GBd 2^-6   8
+   ===================== ==== ========= ====== ============
 
-The large build keeps the small build's bandwidth in Hz. At three times the
-symbol rate Kp falls by three and the per-symbol integral gain by nine, and
-the nearest powers of two are Kp = 2^-6 and ``ki_shift`` = 8 (the integral
-path divides the block sum by 2^7 at P = 96). ``make dpll-float`` gives the
-small build's responses: 187 MHz with 15.9 dB of peaking at Kp = 2^-4 and
-101 MHz with 0.73 dB at Kp = 2^-5. With the aid off after lock these are the
-loop's responses. No make target reports the large build's response.
+The large build keeps the small build's loop bandwidth in Hz. At three times
+the symbol rate the nearest powers of two are Kp = 2^-6 and ``ki_shift`` 8.
+``make dpll-float`` gives the small build's responses: 187 MHz with 15.9 dB
+of peaking at Kp = 2^-4, and 101 MHz with 0.73 dB at Kp = 2^-5.
 
-.. list-table:: Capture, SNR (dB) at BER 1e-3, ``make cpr-capture``
-   :header-rows: 1
+.. table:: Capture, SNR (dB) at BER 1e-3, ``make cpr-capture``
 
-   * - offset (1/T)
-     - small, Kp 2^-4, Ki 2^-7
-     - small, Kp 2^-5, Ki 2^-7
-     - large, Kp 2^-6, Ki 2^-8
-     - serial loop
-   * - -0.125
-     - 10.54
-     - 10.40
-     - not reached
-     - not reached
-   * - -0.100
-     - 10.72
-     - 9.98
-     - 9.98
-     - not reached
-   * - -0.075
-     - 10.51
-     - 9.92
-     - 9.98
-     - 10.00
-   * - -0.050
-     - 10.53
-     - 9.97
-     - 9.78
-     - 10.00
-   * - -0.025
-     - 10.59
-     - 9.99
-     - 9.99
-     - 10.04
-   * - 0.000
-     - 10.53
-     - 9.89
-     - 9.98
-     - 10.00
-   * - +0.025
-     - 10.51
-     - 9.84
-     - 9.86
-     - 9.92
-   * - +0.050
-     - 10.56
-     - 9.98
-     - 9.84
-     - 10.02
-   * - +0.075
-     - 10.61
-     - 9.91
-     - 9.88
-     - 10.02
-   * - +0.100
-     - 10.55
-     - 9.88
-     - 9.91
-     - not reached
-   * - +0.125
-     - not reached
-     - 15.75
-     - not reached
-     - not reached
+   ============ ============ ============ ============ ============
+   offset (1/T) small 2^-4   small 2^-5   large 2^-6   serial loop
+   ============ ============ ============ ============ ============
+   -0.125       10.54        10.40        not reached  not reached
+   -0.100       10.72        9.98         9.98         not reached
+   -0.075       10.51        9.92         9.98         10.00
+   -0.050       10.53        9.97         9.78         10.00
+   -0.025       10.59        9.99         9.99         10.04
+   0.000        10.53        9.89         9.98         10.00
+   +0.025       10.51        9.84         9.86         9.92
+   +0.050       10.56        9.98         9.84         10.02
+   +0.075       10.61        9.91         9.88         10.02
+   +0.100       10.55        9.88         9.91         not reached
+   +0.125       not reached  15.75        not reached  not reached
+   ============ ============ ============ ============ ============
 
-.. list-table:: Frequency jitter at 1 MHz, SNR (dB) at BER 1e-3 and penalty against the serial loop, ``make cpr-jitter``
-   :header-rows: 1
+.. table:: Frequency jitter at 1 MHz, SNR (dB) at BER 1e-3 and, in brackets, the penalty against the serial loop, ``make cpr-jitter``
 
-   * - Aj (MHz)
-     - small, Kp 2^-4, Ki 2^-7
-     - same, aid off
-     - small, Kp 2^-5, Ki 2^-7
-     - same, aid off
-     - large, Kp 2^-6, Ki 2^-8
-     - same, aid off
-   * - 0
-     - 10.53 (0.54)
-     - 10.51 (0.51)
-     - 9.89 (-0.11)
-     - 9.89 (-0.11)
-     - 9.98 (-0.02)
-     - 9.84 (-0.15)
-   * - 25
-     - 10.51 (0.48)
-     - 10.57 (0.54)
-     - 9.99 (-0.04)
-     - 9.92 (-0.11)
-     - 9.87 (-0.06)
-     - 9.87 (-0.06)
-   * - 50
-     - 13.34 (3.25)
-     - 13.34 (3.24)
-     - 10.21 (0.11)
-     - 10.21 (0.11)
-     - 10.13 (0.18)
-     - 10.13 (0.18)
-   * - 75
-     - not reached
-     - not reached
-     - 10.41 (0.41)
-     - 10.41 (0.41)
-     - 12.27 (2.36)
-     - 12.29 (2.37)
-   * - 100
-     - not reached
-     - not reached
-     - 12.35 (2.41)
-     - 12.35 (2.41)
-     - not reached
-     - not reached
+   ======== ============= ============= ============= ============= ============= =============
+   Aj (MHz) small 2^-4    aid off       small 2^-5    aid off       large 2^-6    aid off
+   ======== ============= ============= ============= ============= ============= =============
+   0        10.53 (0.54)  10.51 (0.51)  9.89 (-0.11)  9.89 (-0.11)  9.98 (-0.02)  9.84 (-0.15)
+   25       10.51 (0.48)  10.57 (0.54)  9.99 (-0.04)  9.92 (-0.11)  9.87 (-0.06)  9.87 (-0.06)
+   50       13.34 (3.25)  13.34 (3.24)  10.21 (0.11)  10.21 (0.11)  10.13 (0.18)  10.13 (0.18)
+   75       not reached   not reached   10.41 (0.41)  10.41 (0.41)  12.27 (2.36)  12.29 (2.37)
+   100      not reached   not reached   12.35 (2.41)  12.35 (2.41)  not reached   not reached
+   ======== ============= ============= ============= ============= ============= =============
 
-In the jitter table each entry is the SNR at BER 1e-3 of the parallel loop
-and, in brackets, its penalty against the serial loop on the same stimulus.
-The serial loop needs 9.92 to 10.09 dB. "Not reached" means that the BER
-stayed above 1e-3 up to 16 dB. "Aid off" runs the same loop and gate with
-``aid_en`` 0.
+"Not reached" means the BER stayed above 1e-3 up to 16 dB. The serial loop
+needs 9.92 to 10.09 dB under jitter. "Aid off" runs the same loop and gate
+with ``aid_en`` 0.
 
-Results against the targets:
-
-- Capture up to 0.1/T at the stated settings is reached. The small build at
-  Kp = 2^-4 reaches BER 1e-3 at 10.51 to 10.72 dB for every offset from
-  -0.125/T to +0.1/T. +0.125/T is not reached and -0.125/T is, since exactly
-  1/(8T) is ambiguous for QPSK. At Kp = 2^-5 every offset is captured, at
-  9.84 to 10.40 dB up to +/-0.125/T except +0.125/T at 15.75 dB. The large
-  build captures +/-0.1/T at 9.78 to 9.99 dB and misses +/-0.125/T. The
-  serial loop reaches BER 1e-3 at about 10.0 dB up to +/-0.075/T, and at
-  +/-0.1/T it pulls in more slowly than the 20,000-symbol acquisition allows.
-- The jitter penalty at the stated settings is 0.54 dB at Aj = 0, 0.48 dB at
-  25 MHz and 3.25 dB at 50 MHz, and BER 1e-3 is not reached from 75 MHz on,
-  so the 0.3 dB limit is missed at every point. The aid is not the cause,
-  because the loop with the aid off needs the same within 0.06 dB. The block
-  recursion pole at -1 is.
-- At Kp = 2^-5 the penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at
-  100 MHz. The large build, at the small build's bandwidth, has a penalty of
-  -0.06 to 0.18 dB up to 50 MHz and 2.36 dB at 75 MHz, and it does not reach
-  BER 1e-3 at 100 MHz.
-- With the aid the penalty must be no worse than without it at Kp = 2^-5 and
-  in the large build. It is equal at every Aj but two. At Kp = 2^-5 and
-  25 MHz the aid costs 0.07 dB, because at 9.5 dB the gate closes only after
-  1,772 blocks, inside the measured window. With ``aid_thresh`` 2098 this
-  point needs 9.92 dB, the SNR without the aid. In the large build at Aj = 0
-  it costs 0.14 dB, because at 9.5 dB the acquisition leaves a quadrant slip
-  inside the measured window. The same run with reopening disabled is worse,
-  and ``aid_thresh`` 640 gives the same 9.98 dB. Both points lie below the
-  SNR of BER 1e-3, where the interpolation reads them.
-
-.. list-table:: Aid settings, SNR (dB) at BER 1e-3 at Aj = 0 and 50 MHz, and lock changes in 3,750 blocks (1,250 at P = 96) at 10 dB, ``make cpr-aid``
-   :header-rows: 1
-
-   * - setting
-     - aid
-     - Aj = 0
-     - Aj = 50 MHz
-     - lock changes
-   * - small, Kp 2^-4, Ki 2^-7
-     - reset
-     - 10.53
-     - 13.34
-     - 1
-   * - small, Kp 2^-4, Ki 2^-7
-     - disabled
-     - 10.51
-     - 13.34
-     - 1
-   * - small, Kp 2^-4, Ki 2^-7
-     - reopening disabled
-     - 10.53
-     - 13.34
-     - 1
-   * - small, Kp 2^-5, Ki 2^-7
-     - reset
-     - 9.89
-     - 10.21
-     - 1
-   * - small, Kp 2^-5, Ki 2^-7
-     - disabled
-     - 9.89
-     - 10.21
-     - 1
-   * - small, Kp 2^-5, Ki 2^-7
-     - reopening disabled
-     - 9.89
-     - 10.21
-     - 1
-   * - large, Kp 2^-6, Ki 2^-8
-     - reset
-     - 9.98
-     - 10.13
-     - 1
-   * - large, Kp 2^-6, Ki 2^-8
-     - disabled
-     - 9.84
-     - 10.13
-     - 1
-   * - large, Kp 2^-6, Ki 2^-8
-     - reopening disabled
-     - 9.98
-     - 10.13
-     - 1
-
-The gate runs with the aid disabled as well, so its changes are counted in
-every row, and the no-lock clear still acts on it. One change is the close
-after the first lock, so no run reopened at 10 dB. The runs use the capture
-sweep's seed and length.
-
-The aid must switch off once after lock and stay off. ``test_aid_transitions``
-(``make sim-cpr_aid`` and ``make sim-cpr_aid96``) runs QPSK at 0.05/T and
-11.4 dB at the stated gains (Kp = 2^-6, ``ki_shift`` 8 in the large build) and
-counts the changes of the lock bit after the first lock, on the unit bit for
-bit with the model and then on 120,000 symbols of the model alone.
-
-.. list-table:: Aid gate after lock at 11.4 dB, ``make sim-cpr_aid`` and ``make sim-cpr_aid96``
-   :header-rows: 1
-
-   * - build
-     - unit, blocks
-     - unit, changes after lock
-     - model, blocks
-     - model, first lock
-     - model, changes after lock
-   * - small, Kp 2^-4, Ki 2^-7
-     - 400
-     - 0 and 0
-     - 3,750
-     - block 62
-     - 0
-   * - large, Kp 2^-6, Ki 2^-8
-     - 160
-     - 0 and 0
-     - 1,250
-     - block 66
-     - 0
-
-The unit figures are for the X and Y polarizations, and every unit block
-equals the model's.
-
-Pull-in reach and the aid gate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The gate closes when the fast average of the aid's detector stays below
-``aid_thresh`` for ``aid_count`` blocks, and it reopens only when a slow
-average over 2^``reopen_shift`` blocks stays above ``reopen_thresh`` for
-``reopen_count`` blocks. We chose the reset values of the reopen rule from
-three runs on the bit-true model at the reset gains of each build (V&V and
-the estimator off, one polarization, blocks back to back).
-
-``make cpr-reach`` measures the reach of the loop without the aid. The loop
-starts locked at zero offset with ``aid_en`` 0, ``reopen_thresh`` 0 and
-``nolock_blocks`` 0, so that no clear restarts it, a frequency step of either
-sign follows at block 64, and the run lasts 8,192 blocks. A step counts as
-pulled in when the mean frequency of the last 1,024 blocks is within 5 % of
-it. Each step runs QPSK without noise and at 11.4 dB, seeds 1 and 2, so eight
-runs a step. The reach is the largest step below which every run pulled in.
-
-.. list-table:: Reach of the loop without the aid, ``make cpr-reach``
-   :header-rows: 1
-
-   * - build
-     - reach
-     - next step
-     - where the lost runs end
-   * - P = 32, Kp 2^-5, Ki 2^-10
-     - 0.00275/T
-     - 0.00300/T, lost in 8 of 8 runs
-     - -0.0053/T to +0.0050/T
-   * - P = 96, Kp 2^-6, Ki 2^-10
-     - 0.0008/T
-     - 0.0009/T, lost in 3 of 8 runs
-     - -0.00152/T to +0.00156/T
-
-Without noise the large build still pulls in 0.0010/T, so its reach is set
-by the noisy runs. A lost run without noise ends near zero frequency, and a
-noisy one ends locked about a quarter turn per block (1/(4P)) away from the
-step, where the proportional path sees no error.
-
-``make cpr-gate`` captures from +0.1/T and -0.1/T at the SNR of BER 1e-3
-(QPSK 11.4 dB, 16QAM 19.4 dB) and then runs 10^6 symbols, with seeds 1 and
-2. Two more runs capture from +0.1/T, after which a restart or a pilot-loss
-re-arm at block 2,000 starts a second capture. The runs under frequency
-jitter take the jitter target's gains and the largest Aj at which that loop
-reaches BER 1e-3 in ``make cpr-jitter`` (50 MHz at P = 32, 75 MHz at
-P = 96), at the SNR of BER 1e-3 found there for QPSK (13.33 dB and 12.27 dB)
-and at 19.4 dB for 16QAM. A lock counts once the frequency is within
-0.0002/T of the offset (plus the jitter's peak deviation), so a close on a
-false lock and the reopen that ends it are not counted. A run misses when
-that lock comes later than 2,000 blocks after the start or the lock bit
-changes after it.
-
-.. list-table:: Lock changes after the first true lock in 10^6 symbols, seeds 1 and 2, ``make cpr-gate``
-   :header-rows: 1
-
-   * - case
-     - P = 32, QPSK
-     - P = 32, 16QAM
-     - P = 96, QPSK
-     - P = 96, 16QAM
-   * - capture from +0.1/T
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-   * - capture from -0.1/T
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-   * - after a restart
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0 (seed 1 locks 2,042 blocks after the restart)
-   * - after a pilot-loss re-arm
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0 (seed 1 locks 9,743 blocks after the re-arm)
-   * - jitter, jitter target's gains
-     - 2, 10
-     - 14, 12
-     - 0, 0
-     - 2, 0 (seed 2 locks at block 2,620)
-   * - peak slow average after lock, without jitter
-     - 351
-     - 96
-     - 197
-     - 89
-
-The peak slow average is in the units of ``reopen_thresh``. ``make cpr-gate``
-also lists the same jitter at the reset gains, which the jitter target does
-not specify, and does not count it. There the gate reopened 56 and 62 times
-at P = 32 with QPSK, none with 16QAM, and 0 to 10 times at P = 96.
-
-``make cpr-step`` locks the loop at zero offset and applies a step of 1.05,
-1.25 and 2 times the reach at block 500, QPSK without noise and at 11.4 dB
-and 16QAM at 19.4 dB, both signs, seeds 1 and 2. A run must end locked within
-5 % of the step.
-
-.. list-table:: Steps beyond the reach after lock, ``make cpr-step``
-   :header-rows: 1
-
-   * - build
-     - QPSK runs on the step
-     - blocks from the step to the reopen (QPSK)
-     - 16QAM runs on the step
-   * - P = 32
-     - 24 of 24
-     - 268 to 771, none where the loop pulled the step in alone (3 runs)
-     - 9 of 12
-   * - P = 96
-     - 24 of 24
-     - 242 to 384, none where the loop pulled the step in alone (12 runs)
-     - 9 of 12
-
-We chose these reset values:
-
-- ``reopen_thresh`` 2048 (0.00195/T) in the small build and 640 (0.00061/T)
-  in the large build, about three quarters of the reach. A higher value in
-  the large build, such as 1536, lies above its reach.
-- ``reopen_shift`` 9. With 8 the large build reopened 10 times per seed
-  under the 75 MHz jitter (slow average up to 1068). With 9 and 10 it did
-  not. A longer average delays the reopen after a step and the escape from a
-  16QAM false lock in the large build (about 570 blocks at 8, 9,743 at 9 in
-  the worst run, 7,000 at 10).
-- ``reopen_count`` 64, ``aid_thresh`` 1049 and ``aid_count`` 16 unchanged.
-
-The small build misses the no-reopen rule under the jitter of the jitter
-target at its stated gains. There the loop slips under the jitter because of
-the block recursion pole at -1, the slow average reads up to 3,107 and
-3,215 (seeds 1 and 2), above the reach, and no threshold below the reach
-avoids the reopen. The BER
-is the same with and without the aid (``make cpr-aid``). 16QAM steps beyond
-the reach end off the step in a quarter of the runs in both builds, because
-the aid's detector under-reads a 16QAM residual (at P = 96 it reads about a
-fifth of a residual of a quarter turn per block). Only the pilot-loss re-arm covers those, and the
-model runs have no pilots.
-
-The same under-reading shows in the whole chain. In the 16QAM run of
-``test_top_ber`` (20 dB, seed 1, chain model alone) the X loop closes at
-cycle 1,013 with +0.0016/T left and drifts to +0.0033/T with the gate
-closed, while its slow average stays between 0 and 1,400. X never finds pilot
-lock, so no pilot lock falls and nothing re-arms the aid, and the test fails.
-With ``reopen_thresh`` 512 the run reopens, relocks and passes, and with 1024
-it does not. 512 lies only 1.5 times above the QPSK slow-average peak, so the
-reset value stays 2048, and the small build's 16QAM bring-up writes 512
-(Bring-up in ``doc/interface.rst``). That is 5.3 times the 16QAM peak of 96,
-and the BER setting's 16QAM runs use it.
+- Capture is met. +0.125/T is not reached at the stated settings and
+  -0.125/T is, since exactly 1/(8T) is ambiguous for QPSK. The serial loop
+  pulls in +/-0.1/T more slowly than the 20,000-symbol acquisition allows.
+- The jitter penalty at the stated settings misses 0.3 dB at every point.
+  At P = 32 and Kp = 2^-4 the block-start phase moves by P*Kp = 2 times the
+  block's mean error, which puts a pole of the block recursion at -1. The aid
+  is not the cause, since the loop with the aid off needs the same within
+  0.06 dB. The small build resets to Kp = 2^-5 for this reason.
+- The aid costs 0.07 dB at Kp = 2^-5 and 25 MHz and 0.14 dB in the large
+  build at Aj = 0. Both come from acquisitions near 9.5 dB, below the SNR of
+  BER 1e-3, where the gate closes late or the pull-in leaves a quadrant slip
+  in the measured window.
 
 ``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
-jitter at 50 and 100 MHz for the stated settings on 60,000 symbols a point.
-``test_cpr_targets.test_capture_stated`` passes (10.59, 10.62 and 10.67 dB).
-``test_cpr_targets.test_jitter_stated`` fails with 13.29 dB at 50 MHz, a
-penalty of 3.29 dB, and no BER 1e-3 at 100 MHz. It is listed as a known
-failure.
+jitter at 50 and 100 MHz at the stated settings on 60,000 symbols a point.
+The capture test passes (10.59, 10.62 and 10.67 dB). The jitter test fails
+with 13.29 dB at 50 MHz, a penalty of 3.29 dB, and no BER 1e-3 at 100 MHz.
+It is listed in the known failures.
+
+Frequency aid and its gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. table:: Aid settings, SNR (dB) at BER 1e-3 and lock changes in 3,750 blocks (1,250 at P = 96) at 10 dB, ``make cpr-aid``
+
+   ================= ================== ======= ============ ============
+   setting           aid                Aj = 0  Aj = 50 MHz  lock changes
+   ================= ================== ======= ============ ============
+   small, 2^-4       reset              10.53   13.34        1
+   small, 2^-4       disabled           10.51   13.34        1
+   small, 2^-4       no reopening       10.53   13.34        1
+   small, 2^-5       reset              9.89    10.21        1
+   small, 2^-5       disabled           9.89    10.21        1
+   small, 2^-5       no reopening       9.89    10.21        1
+   large, 2^-6       reset              9.98    10.13        1
+   large, 2^-6       disabled           9.84    10.13        1
+   large, 2^-6       no reopening       9.98    10.13        1
+   ================= ================== ======= ============ ============
+
+The one change in each row is the close after the first lock.
+
+.. table:: Lock changes after the first lock, QPSK at 0.05/T and 11.4 dB, ``make sim-cpr_aid`` and ``make sim-cpr_aid96``
+
+   ============ ============ ============= ============ ============= =============
+   build        unit blocks  unit changes  model blocks model lock at model changes
+   ============ ============ ============= ============ ============= =============
+   small, 2^-4  400          0 and 0       3,750        block 62      0
+   large, 2^-6  160          0 and 0       1,250        block 66      0
+   ============ ============ ============= ============ ============= =============
+
+The unit figures are for X and Y, and every unit block equals the model's.
+
+``make cpr-reach`` starts the loop locked with the aid disabled and applies a
+frequency step at block 64, QPSK without noise and at 11.4 dB, two seeds and
+both signs. The reach is the largest step below which every run ends within
+5% of the step after 8,192 blocks.
+
+.. table:: Reach of the loop without the aid, ``make cpr-reach``
+
+   ========================== ========= ================================
+   build                      reach     next step
+   ========================== ========= ================================
+   P = 32, Kp 2^-5, Ki 2^-10  0.00275/T 0.00300/T, lost in 8 of 8 runs
+   P = 96, Kp 2^-6, Ki 2^-10  0.0008/T  0.0009/T, lost in 3 of 8 runs
+   ========================== ========= ================================
+
+``make cpr-gate`` captures at the SNR of BER 1e-3 (QPSK 11.4 dB, 16QAM
+19.4 dB) and runs 10^6 symbols, seeds 1 and 2. A run misses when its first
+true lock comes later than 2,000 blocks or the lock bit changes after it.
+The jitter rows take the jitter target's gains and the largest Aj at which
+that loop reaches BER 1e-3 (50 MHz at P = 32, 75 MHz at P = 96).
+
+.. table:: Lock changes after the first true lock in 10^6 symbols, seeds 1 and 2, ``make cpr-gate``
+
+   =========================== ======== ======== ======== ========
+   case                        32 QPSK  32 16QAM 96 QPSK  96 16QAM
+   =========================== ======== ======== ======== ========
+   capture from +0.1/T         0, 0     0, 0     0, 0     0, 0
+   capture from -0.1/T         0, 0     0, 0     0, 0     0, 0
+   after a restart             0, 0     0, 0     0, 0     0, 0
+   after a pilot-loss re-arm   0, 0     0, 0     0, 0     0, 0
+   jitter, jitter target gains 2, 10    14, 12   0, 0     2, 0
+   =========================== ======== ======== ======== ========
+
+In the large build with 16QAM, seed 1 locks 2,042 blocks after the restart
+and 9,743 blocks after the re-arm, and under jitter seed 2 locks at block
+2,620. The small build misses the no-reopen rule under the jitter at its
+stated gains, because the loop slips there (the pole at -1) and the slow
+average reads above the reach. ``make cpr-gate-qam`` runs the same at the
+small build's 16QAM bring-up values and fails: the gate changes state 88 and
+94 times in 10^6 symbols under the jitter.
+
+``make cpr-step`` locks at zero offset and steps the frequency by 1.05, 1.25
+and 2 times the reach at block 500, QPSK without noise and at 11.4 dB and
+16QAM at 19.4 dB, both signs, seeds 1 and 2. A run must end locked within 5%
+of the step.
+
+.. table:: Steps beyond the reach after lock, ``make cpr-step``
+
+   ====== ================ ====================== =================
+   build  QPSK on the step blocks to the reopen   16QAM on the step
+   ====== ================ ====================== =================
+   P = 32 24 of 24         268 to 771             9 of 12
+   P = 96 24 of 24         242 to 384             9 of 12
+   ====== ================ ====================== =================
+
+The 16QAM runs that end off the step come from the detector, which reads a
+16QAM residual of a quarter turn per block at a fraction of its size. These
+model runs have no pilots, so the pilot-loss re-arm that covers them in the
+chain does not act.
 
 Timing recovery
 ---------------
 
-``make timing-sweep`` (small build) and ``make timing-sweep96`` (large build)
-close the interpolator, EB and timing loop (``svl_timing_tb``) on the channel
-model at 12 dB SNR with the dispersion compensated (the stimulus carries none,
-which is what the CD unit leaves). The loop runs at its reset values,
-``acq_log2`` 7, ``kp_shift`` 8 and ``ki_shift`` 7 in the small build and
-``acq_log2`` 6, ``kp_shift`` 11 and ``ki_shift`` 10 in the large build, with the
-acquisition time-out off. The far end runs 100 to 500 ppm below nominal with
-sinusoidal timing jitter of 0.05 UI peak at 100 kHz and 0.05 UI x
-(100 kHz / fj) above, at fj = 100 kHz, 1 MHz and 3 MHz. Every run covers
-200,000 symbols and is also checked bit for bit against the closed-loop model.
-Lock is the first EB block after which the RMS error of the symbol centres
-against the channel's true timing phase, over a sliding window of 512
-symbols, stays below 0.05 UI. No sample may be lost or repeated after lock:
-the symbol index of every EB centre after lock must step by one, and the EB
-counters must equal the samples written and read.
+``make timing-sweep`` and ``make timing-sweep96`` close the interpolator, EB
+and timing loop (``svl_timing_tb``) on the channel model at 12 dB with the
+dispersion compensated. The loop runs at its reset values (``acq_log2`` 7,
+``kp_shift`` 8, ``ki_shift`` 7 at P = 32, and 6, 11 and 10 at P = 96), with
+the acquisition time-out off.
 
-Small build
-~~~~~~~~~~~
+- The far end runs 100 to 500 ppm below nominal with sinusoidal timing
+  jitter of 0.05 UI peak at 100 kHz and 0.05 UI x (100 kHz / fj) above, at
+  fj = 100 kHz, 1 MHz and 3 MHz.
+- Every run covers 200,000 symbols and is checked bit for bit against the
+  closed-loop model.
+- Lock is the first EB block after which the RMS error of the symbol centres
+  against the channel's true phase, over a sliding window of 512 symbols,
+  stays below 0.05 UI.
+- After lock the symbol index of every EB centre must step by one, and the
+  EB counters must equal the samples written and read.
 
-The small-build grid runs 100, 200, 300, 400 and 500 ppm on five seeds. It
-last ran in full at ``ki_shift`` 6, the reset value of that time:
+.. table:: Small build, seeds 2 to 5, ``make timing-sweep``
 
-.. list-table:: Timing recovery at ``ki_shift`` 6, ``make timing-sweep`` (small build, 200,000 symbols a seed)
-   :header-rows: 1
+   ==== ======= ========= ============ ========= =====================
+   ppm  fj      jitter    worst lock   worst RMS lost or repeated
+   ==== ======= ========= ============ ========= =====================
+   100  100 kHz 0.0500 UI 9,280        1.00% UI  0
+   100  1 MHz   0.0050 UI 9,248        1.09% UI  0
+   100  3 MHz   0.0017 UI 9,216        1.01% UI  0
+   200  100 kHz 0.0500 UI 11,072       0.81% UI  0
+   200  1 MHz   0.0050 UI 7,935        0.90% UI  0
+   200  3 MHz   0.0017 UI 7,871        0.80% UI  0
+   300  100 kHz 0.0500 UI 9,919        0.73% UI  0
+   300  1 MHz   0.0050 UI 10,303       0.86% UI  0
+   300  3 MHz   0.0017 UI 9,951        0.75% UI  0
+   400  100 kHz 0.0500 UI 6,110        0.95% UI  0
+   400  1 MHz   0.0050 UI 6,782        1.05% UI  0
+   400  3 MHz   0.0017 UI 8,062        0.89% UI  0
+   500  100 kHz 0.0500 UI 8,414        0.81% UI  0
+   500  1 MHz   0.0050 UI 10,622       0.90% UI  0
+   500  3 MHz   0.0017 UI 8,382        0.83% UI  0
+   ==== ======= ========= ============ ========= =====================
 
-   * - ppm below nominal
-     - fj
-     - jitter (UI peak)
-     - seeds
-     - worst lock (symbols)
-     - worst RMS error after lock
-     - samples lost or repeated
-   * - 100
-     - 100 kHz
-     - 0.0500
-     - 5
-     - 11,520
-     - 0.0126 UI
-     - 0
-   * - 100
-     - 1 MHz
-     - 0.0050
-     - 5
-     - 11,424
-     - 0.0140 UI
-     - 0
-   * - 100
-     - 3 MHz
-     - 0.0017
-     - 5
-     - 11,584
-     - 0.0135 UI
-     - 0
-   * - 200
-     - 100 kHz
-     - 0.0500
-     - 5
-     - 12,512
-     - 0.0101 UI
-     - 0
-   * - 200
-     - 1 MHz
-     - 0.0050
-     - 5
-     - 8,159
-     - 0.0121 UI
-     - 0
-   * - 200
-     - 3 MHz
-     - 0.0017
-     - 5
-     - 10,399
-     - 0.0101 UI
-     - 0
-   * - 300
-     - 100 kHz
-     - 0.0500
-     - 5
-     - 8,799
-     - 0.0092 UI
-     - 0
-   * - 300
-     - 1 MHz
-     - 0.0050
-     - 5
-     - 9,023
-     - 0.0119 UI
-     - 0
-   * - 300
-     - 3 MHz
-     - 0.0017
-     - 5
-     - 8,863
-     - 0.0094 UI
-     - 0
-   * - 400
-     - 100 kHz
-     - 0.0500
-     - 5
-     - 10,910
-     - 0.0099 UI
-     - 0
-   * - 400
-     - 1 MHz
-     - 0.0050
-     - 5
-     - 11,710
-     - 0.0113 UI
-     - 0
-   * - 400
-     - 3 MHz
-     - 0.0017
-     - 5
-     - 11,486
-     - 0.0098 UI
-     - 0
-   * - 500
-     - 100 kHz
-     - 0.0500
-     - 5
-     - 11,870
-     - 0.0097 UI
-     - 0
-   * - 500
-     - 1 MHz
-     - 0.0050
-     - 5
-     - 11,998
-     - 0.0115 UI
-     - 0
-   * - 500
-     - 3 MHz
-     - 0.0017
-     - 5
-     - 11,870
-     - 0.0100 UI
-     - 0
+Seed 1 ran at every point
+(``COCOTB_TEST_FILTER='test_grid_.*_seed1$' make timing-sweep``), locked
+within 8,894 symbols, lost or repeated no sample and stayed at or below
+1.09% UI. The older ``test_sweep_300ppm_fast_jitter`` of the same target
+applies 0.05 UI at about 1 MHz, ten times the mask at that rate, and fails
+at about 5.8% UI (known failures).
 
-At the current reset ``ki_shift`` of 7, seed 1 of every grid point
-(``COCOTB_TEST_FILTER='test_grid_.*_seed1$' make timing-sweep``) locked within
-8,894 symbols, lost or repeated no sample, and kept the RMS error at or below
-1.09% UI. Seeds 2 to 5 then ran at every point
-(``COCOTB_TEST_FILTER='test_grid_.*_seed[2-5]$' make timing-sweep``, run in
-parts by ppm). The table gives those four seeds.
+.. table:: Large build, seeds 1 to 3, ``make timing-sweep96``
 
-.. list-table:: Timing recovery at ``ki_shift`` 7, ``make timing-sweep`` (small build, 200,000 symbols a seed)
-   :header-rows: 1
+   ==== ======= ========= ============ ========= =====================
+   ppm  fj      jitter    worst lock   worst RMS lost or repeated
+   ==== ======= ========= ============ ========= =====================
+   100  100 kHz 0.0500 UI 16,319       0.68% UI  0
+   100  1 MHz   0.0050 UI 15,935       0.80% UI  0
+   100  3 MHz   0.0017 UI 16,223       0.70% UI  0
+   300  100 kHz 0.0500 UI 14,301       0.78% UI  0
+   300  1 MHz   0.0050 UI 14,877       0.82% UI  0
+   300  3 MHz   0.0017 UI 12,285       0.78% UI  0
+   500  100 kHz 0.0500 UI 19,003       0.62% UI  0
+   500  1 MHz   0.0050 UI 19,387       0.75% UI  0
+   500  3 MHz   0.0017 UI 19,003       0.65% UI  0
+   ==== ======= ========= ============ ========= =====================
 
-   * - ppm below nominal
-     - fj
-     - jitter (UI peak)
-     - seeds
-     - worst lock (symbols)
-     - worst RMS error after lock
-     - samples lost or repeated
-   * - 100
-     - 100 kHz
-     - 0.0500
-     - 2 to 5
-     - 9,280
-     - 0.0100 UI
-     - 0
-   * - 100
-     - 1 MHz
-     - 0.0050
-     - 2 to 5
-     - 9,248
-     - 0.0109 UI
-     - 0
-   * - 100
-     - 3 MHz
-     - 0.0017
-     - 2 to 5
-     - 9,216
-     - 0.0101 UI
-     - 0
-   * - 200
-     - 100 kHz
-     - 0.0500
-     - 2 to 5
-     - 11,072
-     - 0.0081 UI
-     - 0
-   * - 200
-     - 1 MHz
-     - 0.0050
-     - 2 to 5
-     - 7,935
-     - 0.0090 UI
-     - 0
-   * - 200
-     - 3 MHz
-     - 0.0017
-     - 2 to 5
-     - 7,871
-     - 0.0080 UI
-     - 0
-   * - 300
-     - 100 kHz
-     - 0.0500
-     - 2 to 5
-     - 9,919
-     - 0.0073 UI
-     - 0
-   * - 300
-     - 1 MHz
-     - 0.0050
-     - 2 to 5
-     - 10,303
-     - 0.0086 UI
-     - 0
-   * - 300
-     - 3 MHz
-     - 0.0017
-     - 2 to 5
-     - 9,951
-     - 0.0075 UI
-     - 0
-   * - 400
-     - 100 kHz
-     - 0.0500
-     - 2 to 5
-     - 6,110
-     - 0.0095 UI
-     - 0
-   * - 400
-     - 1 MHz
-     - 0.0050
-     - 2 to 5
-     - 6,782
-     - 0.0105 UI
-     - 0
-   * - 400
-     - 3 MHz
-     - 0.0017
-     - 2 to 5
-     - 8,062
-     - 0.0089 UI
-     - 0
-   * - 500
-     - 100 kHz
-     - 0.0500
-     - 2 to 5
-     - 8,414
-     - 0.0081 UI
-     - 0
-   * - 500
-     - 1 MHz
-     - 0.0050
-     - 2 to 5
-     - 10,622
-     - 0.0090 UI
-     - 0
-   * - 500
-     - 3 MHz
-     - 0.0017
-     - 2 to 5
-     - 8,382
-     - 0.0083 UI
-     - 0
+The large build meets the targets with little margin on lock at 500 ppm.
 
-Every run at ``ki_shift`` 7 meets the targets. The worst lock took 11,072
-symbols and the worst RMS error was 1.09% UI.
+.. table:: CI points, one seed of 40,000 symbols, ``make sim-timing_targets`` and ``make sim-timing_targets96``
 
-The four older points of the same target (``test_sweep_*``) are kept and
-were not rerun. One of them, ``test_sweep_300ppm_fast_jitter``, applies
-0.05 UI at about 1 MHz, ten times the jitter the requirement asks for at that
-rate, and fails as listed in the known failures.
+   ================ ========== ========= ========== =========
+   point            small lock small RMS large lock large RMS
+   ================ ========== ========= ========== =========
+   500 ppm, 100 kHz 7,358      0.93% UI  11,227     0.55% UI
+   100 ppm, 1 MHz   8,320      0.95% UI  11,039     0.59% UI
+   300 ppm, 3 MHz   8,319      0.70% UI  11,229     1.11% UI
+   ================ ========== ========= ========== =========
 
-Large build
-~~~~~~~~~~~
+.. table:: Acquisition through the time-out, ``make sim-tlock`` and ``make sim-tlock96``
 
-The large-build grid runs 100, 300 and 500 ppm on three seeds (``make
-timing-sweep96``, run as its 100 and 300 ppm half and its 500 ppm half with
-``COCOTB_TEST_FILTER``).
+   ========================================= ================ ================
+   case                                      small (symbols)  large (symbols)
+   ========================================= ================ ================
+   start at -3 dB that clears to 12 dB       42,419           50,673
+   loss of lock without LOS, then return     27,346           26,675
+   ========================================= ================ ================
 
-.. list-table:: Timing recovery, ``make timing-sweep96`` (large build, 200,000 symbols a seed)
-   :header-rows: 1
-
-   * - ppm below nominal
-     - fj
-     - jitter (UI peak)
-     - seeds
-     - worst lock (symbols)
-     - worst RMS error after lock
-     - samples lost or repeated
-   * - 100
-     - 100 kHz
-     - 0.0500
-     - 1 to 3
-     - 16,319
-     - 0.0068 UI
-     - 0
-   * - 100
-     - 1 MHz
-     - 0.0050
-     - 1 to 3
-     - 15,935
-     - 0.0080 UI
-     - 0
-   * - 100
-     - 3 MHz
-     - 0.0017
-     - 1 to 3
-     - 16,223
-     - 0.0070 UI
-     - 0
-   * - 300
-     - 100 kHz
-     - 0.0500
-     - 1 to 3
-     - 14,301
-     - 0.0078 UI
-     - 0
-   * - 300
-     - 1 MHz
-     - 0.0050
-     - 1 to 3
-     - 14,877
-     - 0.0082 UI
-     - 0
-   * - 300
-     - 3 MHz
-     - 0.0017
-     - 1 to 3
-     - 12,285
-     - 0.0078 UI
-     - 0
-   * - 500
-     - 100 kHz
-     - 0.0500
-     - 1 to 3
-     - 19,003
-     - 0.0062 UI
-     - 0
-   * - 500
-     - 1 MHz
-     - 0.0050
-     - 1 to 3
-     - 19,387
-     - 0.0075 UI
-     - 0
-   * - 500
-     - 3 MHz
-     - 0.0017
-     - 1 to 3
-     - 19,003
-     - 0.0065 UI
-     - 0
-
-Every point meets the targets. The worst lock took 19,387 symbols, at
-500 ppm, which leaves little of the 20,000-symbol limit, and the worst RMS
-error was 0.82% UI.
-
-CI runs one seed of 40,000 symbols at 500 ppm and 100 kHz, at 100 ppm and
-1 MHz and at 300 ppm and 3 MHz in each build with the same checks
-(``make sim-timing_targets`` and ``make sim-timing_targets96``).
-
-.. list-table:: CI timing points, one seed of 40,000 symbols
-   :header-rows: 1
-
-   * - point
-     - small build lock (symbols)
-     - small build RMS error
-     - large build lock (symbols)
-     - large build RMS error
-   * - 500 ppm, 100 kHz
-     - 7,358
-     - 0.0093 UI
-     - 11,227
-     - 0.0055 UI
-   * - 100 ppm, 1 MHz
-     - 8,320
-     - 0.0095 UI
-     - 11,039
-     - 0.0059 UI
-   * - 300 ppm, 3 MHz
-     - 8,319
-     - 0.0070 UI
-     - 11,229
-     - 0.0111 UI
+The figures count from the moment the channel clears or the far end returns,
+at a time-out of 640 (small) and 320 (large) blocks. The relock at odd EB
+parity in the large build locks after 17,563 symbols, but its RMS error after
+lock is 2.05% UI, and the bit-true closed-loop model gives the same. The
+preload leaves about 0.045 UI of phase error and the loop rings once within
+the 289 blocks measured. No other pair of reset gains passed every
+large-build timing test (Known issues).
 
 Latency
 -------
 
 The latency from ADC block to LLR beat, EB residency excluded, is measured
-with the configuration epoch as described in the test plan.
+with the configuration epoch.
 
-.. list-table:: Latency, EB residency excluded
+.. list-table:: Latency, ``make sim-top_gaps``, ``make sim-top_frontend``, ``make sim-top_reset``, ``make sim-top96``
    :header-rows: 1
 
    * - build
-     - measured (cycles)
+     - measured
      - ``LATENCY``
      - measured after
-     - make target
    * - small, P = 32
+     - 137 cycles
      - 137
-     - 137
-     - lock, a switch to 16QAM, a commit with bank swap on an EB idle, a reset
-       with the dispersion set in use, a loss of signal
-     - ``make sim-top_gaps``, ``make sim-top_frontend``
+     - lock, a relock, a switch to 16QAM, a commit with bank swap on an EB
+       idle, a reset with the dispersion set in use, a loss of signal
    * - large, P = 96
-     - 132
+     - 132 cycles
      - 132
      - lock, a relock, a switch to 16QAM, a reset
-     - ``make sim-top96``
 
 Every unit's passage equals its budget in both builds (FE 10, CD 40,
 interpolator 10, EB 2 plus residency, EQ 10, FOE 8, CPR 37, pilot 14 or 9,
-demapper 6). The large build stays below the 200-cycle limit. The relock in
-the small build is covered by ``make sim-top_reset``.
+demapper 6).
+
+Chain and unit results
+----------------------
+
+Small build unless stated. Figures come from the RTL on the simulator or,
+where stated, from the bit-true chain model, which ``make sim-top_bittrue``
+and ``make sim-top_ber`` show equal to the RTL for QPSK at P = 32 and
+``make sim-top_qam_bittrue96`` for 16QAM at P = 96 up to pilot lock. The
+check column gives the test's own pass rule where the requirements state no
+figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - figure
+     - check
+     - make target
+   * - end-to-end QPSK (CD, 300 ppm, rotation, offset, phase noise, 16 dB)
+     - hard decisions equal to the transmitted bits after lock, both builds
+     - equal
+     - ``sim-top``, ``sim-top96``
+   * - end-to-end 16QAM (CD, 300 ppm, rotation, T/4 DGD, offset, phase noise)
+     - 19,200 symbols per polarization equal; QPSK to 16QAM and back under
+       traffic. Large build: lock 1,776 cycles after the commit
+     - equal
+     - ``sim-top_qam``, ``sim-top_qam96`` (long), ``sim-top_qam96_short``
+   * - chain model against the RTL
+     - bit-exact on the QPSK scenario and at the BER setting
+     - equal
+     - ``sim-top_bittrue``, ``sim-top_ber``
+   * - quadrant slip, QPSK and 16QAM, S up to 256, across an EB idle
+     - wrong decisions only from the slip to the next pilot
+     - one pilot period
+     - ``sim-top_slip_reach``, ``sim-top_slip_reach96``,
+       ``sim-top_slip_qam``, ``sim-top_slip_idle``
+   * - Wiener phase-noise burst, QPSK and 16QAM
+     - one slip counted, wrong decisions only to the next pilot, pilot lock
+       held
+     - one pilot period
+     - ``sim-top_pn_burst``, ``sim-top_pn_burst96``
+   * - differential decoding with a quarter-turn slip
+     - one wrong data symbol per polarization, pilots right
+     - one or two data symbols next to the slip
+     - ``sim-top_diff``
+   * - acquisition from reset at the BER setting, QPSK 11.4 dB, 5 seeds
+       (chain model)
+     - 5 of 5 acquire, pilot lock held from clock 1,256 at the latest; also
+       5 of 5 at 10.9 dB
+     - every seed
+     - ``acq-sweep``
+   * - the same, 16QAM 19.4 dB with the bring-up writes
+     - 5 of 5 acquire, pilot lock held from clock 1,988 at the latest; also
+       5 of 5 at 21.0 dB
+     - every seed
+     - ``acq-sweep-16qam``
+   * - the same on the RTL, QPSK seeds 1 and 2
+     - bit-exact with the chain model, both acquire (BER 4.3e-4 and 5.5e-4)
+     - every seed
+     - ``sim-top_acq_seeds`` (long)
+   * - 16QAM bring-up from reset at 30 dB (Interface specification,
+       Bring-up)
+     - RTL 5 of 5 seeds lock; chain model 20 of 20 usable at P = 32 and 5 of
+       5 at P = 96, no bit error
+     - every seed
+     - ``sim-top_qam_seeds`` (long), ``startup-16qam``, ``startup-16qam96``
+   * - start at -3 dB that clears to 16 dB, no register write
+     - timing, EQ, CPR and pilot lock on their own, data equal, bit-exact
+       with the chain model
+     - equal
+     - ``sim-top_acq_noisy``
+   * - 45 degree equal-power CMA start, 20 seeds
+     - 20 of 20 seeds put each output on a different polarization, on the
+       chain model, 3 of them also on the RTL bit for bit. No result of the
+       20 seeds on the RTL (``sim-eq45_sweep``, long) is recorded
+     - every seed
+     - ``sim-eq45``
+   * - large-build equalizer start-up, mixes of 1.6 to 88 degrees
+     - 5 of 5 seeds separate, SNR 26.8 dB or more, bit-exact with the model
+     - every seed
+     - ``sim-eq96_seeds`` (long)
+   * - chain at +/-0.1/T, estimator and V&V off, QPSK, 16 dB
+     - P = 32 data equal, locks held, latency equal to ``LATENCY``. P = 96
+       equal at -0.1/T, one wrong symbol in 19,200 at +0.1/T (channel noise)
+     - 0.1/T, equal
+     - ``sim-top_offset``, ``sim-top_offset96``, ``cpr-event``
+   * - chain, 16QAM, largest offset captured with the estimator off
+     - +/-0.08/T (+0.1/T also, -0.1/T not)
+     - reported
+     - ``sim-top_offset_qam``, ``sim-top_offset_qam_search`` (long)
+   * - noise alone above the LOS threshold, then the far end at +0.1/T
+     - locks 1,056 cycles after the far end appears; one wrong symbol in
+       19,200 after lock (channel noise)
+     - equal
+     - ``sim-top_noise_start``, ``cpr-event``
+   * - loss-of-lock interrupts: pilots stop, then the signal
+     - PILOT_LOSS and CPR_LOSS set with their counts, TL_LOSS clear; then LOS
+       and TL_LOSS set, one timing-lock loss counted
+     - as specified
+     - ``sim-top_frontend``
+   * - register header against the register map, every write field read back
+     - every offset, bit and field macro equal
+     - equal
+     - ``sim-regs_header``
+   * - CD at 4.0 T^2 with noise, error power per output position against an
+       ideal compensator, band-limited set
+     - worst position -22.1 dB (small), -22.0 dB (large); the whole-band set
+       reaches -12.0 dB at the block ends
+     - -18 dB (specification)
+     - ``sim-cd_wrap``, ``sim-cd_wrap96``
+   * - CD SQNR against numpy.fft, random, low level and dispersed input,
+       worse polarization
+     - 53.0, 44.0 and 52.5 dB (small); 52.8, 43.2 and 52.7 dB (large)
+     - 35 dB
+     - ``sim-cd_sqnr``, ``sim-cd_sqnr96``
+   * - frequency estimate at +/-(1/8 - 0.002)/T, 0.05/T and 0 with frequency
+       jitter, 12 dB
+     - worst error 0.00096/T (small), 0.00076/T (large)
+     - 0.002/T (specification), range +/-1/(8T)
+     - ``sim-foe_offset``, ``sim-foe_offset96``
+
+The one wrong symbol of the +0.1/T runs, and that of the step test after a
+reopen (``make sim-top_step``), were traced on the bit-true model and the
+floating-point receiver by ``make cpr-event``. No loop moves at those symbols,
+and each is channel noise that the tests' expectation of no error does not
+allow for.
