@@ -84,14 +84,14 @@ checks](doc/layout.rst) the sign-off runs.
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
-| formal proofs at P = 4: EB conservation and order, atomic commit, pilot lock and slip | all proved by induction | proved | `formal` |
+| formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 30 one-line RTL faults | 23 killed, 5 proved equivalent, 2 waived, none survive | at most 2 waived | `mutants`, `mutants-equiv` |
-| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`); `svl_cpr` +152 ps built for 2,750 ps, -317 ps built for the clock | no negative slack | `synth-unit`, `synth-glue` |
-| synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps; 22,065,851 cells, 208 macros | no negative slack | `synth P=96` |
-| layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack; the four largest units only by their sub-modules (missed) | every unit | `pnr` |
+| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-glue` |
+| synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps, 22,065,851 cells and 208 macros | no negative slack | `synth P=96` |
+| layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack. The four largest units only by their sub-modules (missed) | every unit | `pnr` |
 | routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every block | `pnr`, `pnr-equiv-steps` |
 | netlist from X leaves reset with control outputs known | every unit that drives a control output or status of the top, whole or by the sub-modules that drive it | whole design | `netlist-reset`, `pnr-gate-reset` |
-| synthesized netlist passes a top-level test | not run (130 to 145 GB); one unit test passes on each netlist of seven units (missed) | one test | `sim-timing_gate`, `sim-fe_gate`, `sim-foe_gate`, `sim-demap_gate`, `sim-pilot_gate` |
+| synthesized netlist passes a top-level test | not run (130 to 145 GB). One unit test passes on each netlist of seven units (missed) | one test | `sim-timing_gate`, `sim-fe_gate`, `sim-foe_gate`, `sim-demap_gate`, `sim-pilot_gate` |
 
 `make pnr` lays out every row of `syn/pnr/runs.tsv` from one config and one
 SDC. `svl_interp`, `svl_ebuf`, `svl_tloop`, `svl_regs`, `svl_mon`,
@@ -116,7 +116,7 @@ Bring-up). The main ones:
 - Three top-level runs at 16 dB show one wrong symbol in about 19,200, each
   traced to channel noise (`cpr-event`). Under jitter at the 16QAM bring-up
   values the aid gate reopens (`cpr-gate-qam`).
-- Sign-off: the logic between the sub-modules of `svl_fe`, `svl_cd`, `svl_eq`
+- The logic between the sub-modules of `svl_fe`, `svl_cd`, `svl_eq`
   and `svl_cpr` has no layout. Over its sub-modules as hard blocks `svl_fe`
   routed clean and met timing at both corners, but its grid reached none of
   the 26 block supply pins, and `svl_cpr` stopped in global placement.
