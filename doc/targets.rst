@@ -76,7 +76,7 @@ Low-Latency Parallel Architecture for Digital PLL with Application to
 Ultra-High Speed Carrier Recovery Systems" at Kp = 0.12 and Ki = 0.001 in
 floating point, on the same symbols and noise.
 
-- Stimulus: QPSK of unit power, SNR = 2/sigma^2, quantized to the unit's
+- The stimulus is QPSK of unit power, SNR = 2/sigma^2, quantized to the unit's
   12-bit input at +/-512 per component. V&V and the estimator are off, l = 1,
   and the frequency aid runs at its reset settings.
 - A point runs 120,000 symbols. Errors are counted over the last 100,000
@@ -100,8 +100,8 @@ floating point, on the same symbols and noise.
 
 The large build keeps the small build's loop bandwidth in Hz. At three times
 the symbol rate the nearest powers of two are Kp = 2^-6 and ``ki_shift`` 8.
-``make dpll-float`` gives the small build's responses: 187 MHz with 15.9 dB
-of peaking at Kp = 2^-4, and 101 MHz with 0.73 dB at Kp = 2^-5.
+In the small build ``make dpll-float`` gives a response of 187 MHz with
+15.9 dB of peaking at Kp = 2^-4, and 101 MHz with 0.73 dB at Kp = 2^-5.
 
 .. table:: Capture, SNR (dB) at BER 1e-3, ``make cpr-capture``
 
@@ -225,8 +225,8 @@ and 9,743 blocks after the re-arm, and under jitter seed 2 locks at block
 2,620. The small build misses the no-reopen rule under the jitter at its
 stated gains, because the loop slips there (the pole at -1) and the slow
 average reads above the reach. ``make cpr-gate-qam`` runs the same at the
-small build's 16QAM bring-up values and fails: the gate changes state 88 and
-94 times in 10^6 symbols under the jitter.
+small build's 16QAM bring-up values and fails, because the gate changes state
+88 and 94 times in 10^6 symbols under the jitter.
 
 ``make cpr-step`` locks at zero offset and steps the frequency by 1.05, 1.25
 and 2 times the reach at block 500, QPSK without noise and at 11.4 dB and
@@ -390,8 +390,8 @@ figure.
      - equal
      - ``sim-top``, ``sim-top96``
    * - end-to-end 16QAM (CD, 300 ppm, rotation, T/4 DGD, offset, phase noise)
-     - 19,200 symbols per polarization equal; QPSK to 16QAM and back under
-       traffic. Large build: lock 1,776 cycles after the commit
+     - 19,200 symbols per polarization equal, and QPSK to 16QAM and back
+       under traffic. The large build locks 1,776 cycles after the commit
      - equal
      - ``sim-top_qam``, ``sim-top_qam96`` (long), ``sim-top_qam96_short``
    * - chain model against the RTL
@@ -414,12 +414,12 @@ figure.
      - ``sim-top_diff``
    * - acquisition from reset at the BER setting, QPSK 11.4 dB, 5 seeds
        (chain model)
-     - 5 of 5 acquire, pilot lock held from clock 1,256 at the latest; also
+     - 5 of 5 acquire, pilot lock held from clock 1,256 at the latest, and
        5 of 5 at 10.9 dB
      - every seed
      - ``acq-sweep``
    * - the same, 16QAM 19.4 dB with the bring-up writes
-     - 5 of 5 acquire, pilot lock held from clock 1,988 at the latest; also
+     - 5 of 5 acquire, pilot lock held from clock 1,988 at the latest, and
        5 of 5 at 21.0 dB
      - every seed
      - ``acq-sweep-16qam``
@@ -429,7 +429,7 @@ figure.
      - ``sim-top_acq_seeds`` (long)
    * - 16QAM bring-up from reset at 30 dB (Interface specification,
        Bring-up)
-     - RTL 5 of 5 seeds lock; chain model 20 of 20 usable at P = 32 and 5 of
+     - RTL 5 of 5 seeds lock, chain model 20 of 20 usable at P = 32 and 5 of
        5 at P = 96, no bit error
      - every seed
      - ``sim-top_qam_seeds`` (long), ``startup-16qam``, ``startup-16qam96``
@@ -458,12 +458,12 @@ figure.
      - reported
      - ``sim-top_offset_qam``, ``sim-top_offset_qam_search`` (long)
    * - noise alone above the LOS threshold, then the far end at +0.1/T
-     - locks 1,056 cycles after the far end appears; one wrong symbol in
+     - locks 1,056 cycles after the far end appears, then one wrong symbol in
        19,200 after lock (channel noise)
      - equal
      - ``sim-top_noise_start``, ``cpr-event``
    * - loss-of-lock interrupts: pilots stop, then the signal
-     - PILOT_LOSS and CPR_LOSS set with their counts, TL_LOSS clear; then LOS
+     - PILOT_LOSS and CPR_LOSS set with their counts, TL_LOSS clear. Then LOS
        and TL_LOSS set, one timing-lock loss counted
      - as specified
      - ``sim-top_frontend``
@@ -473,13 +473,13 @@ figure.
      - ``sim-regs_header``
    * - CD at 4.0 T^2 with noise, error power per output position against an
        ideal compensator, band-limited set
-     - worst position -22.1 dB (small), -22.0 dB (large); the whole-band set
+     - worst position -22.1 dB (small), -22.0 dB (large). The whole-band set
        reaches -12.0 dB at the block ends
      - -18 dB (specification)
      - ``sim-cd_wrap``, ``sim-cd_wrap96``
    * - CD SQNR against numpy.fft, random, low level and dispersed input,
        worse polarization
-     - 53.0, 44.0 and 52.5 dB (small); 52.8, 43.2 and 52.7 dB (large)
+     - 53.0, 44.0 and 52.5 dB (small), and 52.8, 43.2 and 52.7 dB (large)
      - 35 dB
      - ``sim-cd_sqnr``, ``sim-cd_sqnr96``
    * - frequency estimate at +/-(1/8 - 0.002)/T, 0.05/T and 0 with frequency
