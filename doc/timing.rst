@@ -31,9 +31,9 @@ sources (``rtl/svl_pkg.sv``, ``rtl/common``) or the constraints change, so in
 a new build folder every row runs.
 
 In the bottom-up build most units run whole. ``svl_cd``, ``svl_eq`` and
-``svl_cpr`` run by their largest sub-modules: each unique sub-module runs once
-with the parameters of its instance and counts once per instance, and the
-unit runs with those sub-modules as black boxes. The glue is ``svl_top`` with
+``svl_cpr`` run by their largest sub-modules. Each unique sub-module runs
+once with the parameters of its instance and counts once per instance, and
+the unit runs with those sub-modules as black boxes. The glue is ``svl_top`` with
 every unit boxed.
 
 Constraints
