@@ -10,9 +10,9 @@ This is release 1.0. Every feature of the requirements is in the RTL and has a
 top-level test ([Test plan](doc/test_plan.rst)). It misses the DPLL jitter
 penalty at the stated gains, the RMS timing error after one large-build
 relock, a passing layout of `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` as
-whole units, the equivalence proof of three routed blocks and a top-level
-test on a whole-design netlist, and `svl_cpr` meets the clock only when
-synthesis aims at 2,750 ps. These misses and the verification gaps are listed
+whole units, the equivalence proof of three routed blocks, and a top-level
+test and reset check on a whole-design netlist. `svl_cpr` meets the clock
+only when synthesis aims at 2,750 ps. These misses and the verification gaps are listed
 under Known issues with their best figures.
 
 ```
@@ -88,9 +88,9 @@ checks](doc/layout.rst) the sign-off runs.
 | 30 one-line RTL faults | 23 killed, 5 proved equivalent, 2 waived, none survive | at most 2 waived | `mutants`, `mutants-equiv` |
 | synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-glue` |
 | synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps, 22,065,851 cells and 208 macros | no negative slack | `synth P=96` |
-| layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack. The four largest units only by their sub-modules (missed) | every unit | `pnr` |
-| routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every block | `pnr`, `pnr-equiv-steps` |
-| netlist from X leaves reset with control outputs known | every unit that drives a control output or status of the top, whole or by the sub-modules that drive it | whole design | `netlist-reset`, `pnr-gate-reset` |
+| layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
+| routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every routed netlist | `pnr`, `pnr-equiv-steps` |
+| synthesized netlist from X leaves reset with every control output known | every unit that drives a control output or status of the top, whole or by the sub-modules that drive it. The whole design not run (missed) | whole design | `netlist-reset`, `pnr-gate-reset` |
 | synthesized netlist passes a top-level test | not run (130 to 145 GB). One unit test passes on each netlist of seven units (missed) | one test | `sim-timing_gate`, `sim-fe_gate`, `sim-foe_gate`, `sim-demap_gate`, `sim-pilot_gate` |
 
 `make pnr` lays out every row of `syn/pnr/runs.tsv` from one config and one
@@ -122,4 +122,6 @@ Bring-up). The main ones:
   the 26 block supply pins, and `svl_cpr` stopped in global placement.
 - `svl_eq_fir`, `svl_cpr_vv` and the current `svl_cpr_dpll` are not proved
   equal to their RTL, and no test runs on a whole-design netlist.
-- Every synthesis and layout figure predates the last change to `svl_pkg`.
+- Every synthesis and layout figure predates the last change to `svl_pkg`,
+  and the layouts of `svl_regs` and `svl_mon` also predate changes to their
+  own RTL.
