@@ -83,7 +83,9 @@ no DRC violation, and the setup and hold slacks are not negative at WC and
 BC. ``syn/pnr/signoff.tcl`` writes ``6_signoff.rpt`` with the worst and total
 slack per corner and check and the counts of signal and unrouted nets.
 ``syn/pnr/check_reports.py`` reads it with the router's DRC report and fails
-on any miss and on any missing report or section.
+on any miss and on any missing report or section. It also fails on a macro
+without a timing model and on a macro supply pin that the power grid does not
+reach.
 
 Blocks
 ------
@@ -344,8 +346,8 @@ Misses
   were checked instead, and their sideband pipelines were not checked on a
   netlist.
 - No top-level test runs on a netlist of the whole design. That netlist was
-  not built, because the whole design does not fit one synthesis run on this
-  machine (Synthesis and timing). The unit tests above took 17 to 19 kB a
+  not built, because the whole design is not expected to fit one synthesis
+  run on this machine (Synthesis and timing). The unit tests above took 17 to 19 kB a
   cell, which gives 130 to 145 GB for the whole design against the 23 GB of
   the machine. The glue netlist with every unit a black box
   (``make synth-glue``) renames nets that the top-level tests read
