@@ -4,7 +4,7 @@ Synthesis and timing
 The design is synthesized at the slow ASAP7 corner (SS libraries, RVT cells)
 against the one 320 MHz clock on ``clk_i``. The small build is synthesized
 unit by unit, and the large build bottom-up from ``syn/hierarchy.tsv``.
-Neither build is expected to fit one run in the shared 24 GB of this machine,
+Neither build is expected to fit one run in the shared 23 GB of this machine,
 since ``svl_eq`` and ``svl_cd`` alone take 7 to 10 GB at P = 32. Synthesis
 times setup only.
 Hold and the fast corner are timed in layout, for the blocks in Layout and
