@@ -81,9 +81,10 @@ floating point, on the same symbols and noise.
   and the frequency aid runs at its reset settings.
 - A point runs 120,000 symbols. Errors are counted over the last 100,000
   with the quadrant that fits the whole window best, so a cycle slip counts.
-- The SNR at BER 1e-3 is found by stepping from 9 dB in 0.5 dB steps (2 dB
-  while the BER is above 2e-2) and interpolating log BER. An offset counts as
-  captured when BER 1e-3 is reached at 16 dB or below.
+- The SNR at BER 1e-3 is found by stepping from 9 dB in 0.5 dB steps and
+  interpolating log BER. While the BER is above 2e-2 the step is 2 dB, and a
+  2 dB step that crosses 1e-3 is walked again in 0.5 dB steps. An offset
+  counts as captured when BER 1e-3 is reached at 16 dB or below.
 - Offsets run from -0.125/T to +0.125/T in steps of 0.025/T. The frequency
   jitter is a sinusoid at fj = 1 MHz with peak Aj from 0 to 100 MHz in steps
   of 25 MHz.
