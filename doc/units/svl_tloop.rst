@@ -4,10 +4,8 @@ svl_tloop
 The timing loop steers the interpolator NCO. A Gardner detector on the EB
 output measures the timing error of every valid block, and a second-order loop
 filter with power-of-two gains turns it into the NCO step ``nco_delta_o``. The
-loop delay from the NCO step back to the step is 22 cycles in the small build
-and 23 in the large build, which keeps its pull-in range far below the 500 ppm
-the receiver must handle. Acquisition is therefore frequency aided. A
-feedforward spectral-line estimator on the CD output measures the rate offset
+loop delay keeps its pull-in range far below 500 ppm, so acquisition is
+frequency aided. A feedforward spectral-line estimator on the CD output measures the rate offset
 over a window of blocks, and its result preloads the loop integrator and the
 NCO position in one ``nco_load_o`` pulse before the Gardner loop takes over.
 
@@ -105,17 +103,11 @@ For every valid CD block, with ``u = x >>> 2`` applied to every component (an
    zi   = sum over k of (-1)^k * q[k]
    Z    = (sat18(zr >>> ZS), sat18(zi >>> ZS))      ZS = clog2(2P) - 4
 
-At two samples per symbol the square-law sum ``zr`` alone is real, about
-``A*cos(2*pi*tau)``, where tau is the fraction of a symbol by which block sample
-0 lags the previous symbol centre. The quadrature sum ``zi`` over adjacent
-samples is about ``A*sin(2*pi*tau)`` with the same amplitude at a roll-off of
-0.2, which was checked with a floating-point model of the channel, so it is
-used unscaled. ``Z`` therefore turns by ``-2*pi*P*eps`` per block for a
-far end that is ``eps`` slow. Its angle refers to the middle of the block.
-
-The block-to-block rotation is taken over two blocks. Adjacent blocks share
-pulse tails, so their noise is correlated and a one-block lag is biased,
-most visibly at low offsets.
+``zi`` is used unscaled as the quadrature part. ``Z`` turns by
+``-2*pi*P*eps`` per block for a far end that is ``eps`` slow, and its angle
+refers to the middle of the block. The rotation is taken over a two-block lag
+because the noise of adjacent blocks is correlated and a one-block lag is
+biased.
 
 .. code-block:: text
 
@@ -130,15 +122,13 @@ Valid CD blocks are numbered n = 0, 1, 2, ... from the first one on the port
 after reset or after the restart cycle. Blocks 0 to 15 are discarded, which
 lets every skip block from an earlier step drain from the interpolator. Blocks
 16 and 17 only fill the lag history. Blocks 18 to 17 + 2^acq_log2 are
-accumulated, and the last of them is called block E.
+accumulated, and the last of them is called block E. During acquisition
+``nco_delta_o`` is zero, so the interpolator produces no skip and the EB write
+parity stays fixed.
 
-During acquisition ``nco_delta_o`` is zero, so the interpolator produces no skip
-and the EB write parity stays fixed.
-
-The estimator needs a dispersion-compensated stream, because the square-law
-line vanishes under uncompensated dispersion. Acquisition after reset runs
-with the CD unit in bypass, so a relock must follow the first coefficient
-commit whenever the link has dispersion.
+The square-law line vanishes under uncompensated dispersion. Acquisition after
+reset runs with the CD unit in bypass, so a relock must follow the first
+coefficient commit whenever the link has dispersion.
 
 Solving
 -------
@@ -177,22 +167,18 @@ takes the preload (31 small, 32 large, see below):
    c     = (-phl) mod 2^20
    phase = (c*32 + parity*2^24) mod 2^25
 
-``K`` is 16384 in the small build and 5461 in the large build. ``phl``
-extrapolates the angle from the middle of block E to sample 0 of the preloaded
-block. ``c*32`` is the position of the first symbol centre in that block, in
-units of 2^-24 input samples (0 to 2 samples). ``parity`` is ``eb_parity_i``
-one cycle before the pulse.
+``K`` is 16384 in the small build and 5461 in the large build. ``c*32`` is the
+position of the first symbol centre in the preloaded block, in units of 2^-24
+input samples. ``parity`` is ``eb_parity_i`` one cycle before the pulse.
 
 Odd parity rule
 ~~~~~~~~~~~~~~~
 
-The detector treats even EB positions as symbol centres. Output 0 of the
-preloaded block lands on the EB position whose parity ``eb_parity_i`` gives,
-because no skip is in flight. When that parity is odd, output 0 must be a
-midpoint, so one input sample (half a symbol) is added to the position. The
-interpolator accepts any position below 2 samples, so the result wraps modulo
-2^25 and a position of 1 or more simply starts with a skip block. Without the
-rule the loop would start half a symbol off, at the detector's unstable null.
+Output 0 of the preloaded block lands on the EB position whose parity
+``eb_parity_i`` gives. When that parity is odd, output 0 must be a midpoint,
+so one input sample is added to the position, which wraps modulo 2^25. A
+position of 1 or more starts with a skip block. Without the rule the loop
+would start at the detector's unstable null.
 
 Preload
 -------
@@ -338,32 +324,17 @@ Recommended reset values:
      - 384
 
 They serve 100, 300 and 500 ppm alike, since the preload removes the offset.
-The large build takes a shorter window because a block holds three times as
-many symbols and the rotation per block is three times larger, so 64 blocks
-measure the rate as well as 128 do in the small build and leave more of the
-20,000 symbols for tracking.
-They were chosen with models of this loop on the channel model at 12 dB SNR.
 Stronger gains let the proportional term swing ``d`` onto its zero clamp at
-100 ppm, where the nominal step is only about 1,700. A stronger integrator
-(``ki_shift`` one lower) leaves a slow tail after the preload that, on some
-seeds, keeps the RMS error above 2% UI at 100 ppm, and in the large build also
-delays lock past 20,000 symbols. In ``make sim-tlock96`` the 100 ppm case
-gives 0.0149 UI with these values and gave 0.0221 UI one step stronger. The
-large build keeps little margin, and its odd-parity relock case in the same
-test ends at 0.0205 UI. The lock and RMS targets
-are measured by ``make sim-timing`` and ``make timing-sweep``.
+100 ppm, where the nominal step is only about 1,700. The large build keeps
+little margin on the RMS target: in ``make sim-tlock96`` the 100 ppm case
+ends at 0.0149 UI and the odd-parity relock case at 0.0205 UI.
 
 Lock detector
 -------------
 
-The detector measures how much of the signal power sits on the midpoints of
-the EB blocks. Once the loop samples the symbol centres, a band-limited signal
-carries less power at the midpoints than at the centres, while stationary noise
-carries the same power at both. A loop that slips or sits half a symbol off
-averages to a share of one half or more. An input of zeros gives no power at
-all and reads as the largest metric.
-
-For every EB block that the loop uses (the same blocks that update the loop
+The detector measures the share of the signal power on the midpoints of the
+EB blocks. A locked loop reads below one half, and noise or a loop half a
+symbol off reads one half or more. For every EB block that the loop uses (the same blocks that update the loop
 filter), with ``pw[k] = x[k].re^2 + x[k].im^2 + y[k].re^2 + y[k].im^2``:
 
 .. code-block:: text
@@ -393,22 +364,11 @@ that would end while a restart is pending does not count.
 
 ``lock_on`` must be below ``lock_off``. A locked loop at 12 dB SNR and
 roll-off 0.2 reads 29,270 to 29,720 per window, and noise alone reads 32,800
-to 33,400 (``make sim-tlock``, small build). Noise alone has an expected share
-of exactly one half, and over the 8,192 samples of a 128-block window of the
-small build its spread is about 0.0046. The reset values put ``lock_on`` at
-0.48 (31457), more than four such deviations below one half, and ``lock_off``
-at 0.49 (32113). Sampling the channel model directly (an estimate outside
-the testbench) puts the rise of the locked share at about 0.016 for a
-quarter-symbol DGD and 0.011 for a sampling phase 0.1 symbol off, so both stay
-well below ``lock_on``. In the large build the 32-block window holds 6,144 samples per
-class, which puts the spread at about 0.0053 and ``lock_on`` 3.8 deviations
-below one half. The window takes 4,096 symbols in the small build and 3,072
-in the large build, so the first window that follows convergence ends well
-inside the 20,000-symbol lock limit.
+to 33,400 (``make sim-tlock``, small build). The reset values put ``lock_on``
+at 0.48 and ``lock_off`` at 0.49 of the full scale.
 
 Loss of signal drops lock through the restart that the top level holds while
-LOS is set. Without that restart a vanished input is still detected, because
-the next window reads 65535 or about 0.5.
+LOS is set.
 
 Acquisition time-out
 --------------------
@@ -416,20 +376,12 @@ Acquisition time-out
 A loop that has gone ``acq_timeout`` valid CD blocks without timing lock is
 started again by the loop itself, and this repeats until lock. The count runs
 whenever ``stat_o.lock`` is low, both during an acquisition and after a lock
-that was lost. A start on a channel that is too noisy to acquire (seen at -3 dB
-and 4 dB SNR) therefore locks once the channel clears, and a loop that loses
-lock without LOS (a noise stretch above the LOS threshold, or a far end whose
-rate has moved beyond the pull-in range of the Gardner loop) acquires again,
-both with no relock from software. Every such restart shows as a one-cycle
-pulse on ``stat_o.acq_restart``. The top ORs the pulse into the restart of the
-units behind the EB, as it does for a relock, so the carrier frequency and its
-aid are cleared and the aid re-armed, and the monitor counts it.
-
-High ``stat_o.lock`` stops the count and clears it, and a fall of lock starts
-it again from zero. A lock dip shorter than ``T`` blocks, such as the few
-hundred cycles a slowly moving DGD can cost while the loop still tracks, is
-reported through the loss-of-lock interrupt and leaves the loops behind the EB
-alone. Only a dip of ``T`` blocks or more restarts them.
+that was lost, so a loop that starts on a noisy channel or loses lock without
+LOS acquires again with no relock from software. Every such restart shows as a
+one-cycle pulse on ``stat_o.acq_restart``. The top ORs the pulse into the
+restart of the units behind the EB, as it does for a relock, and the monitor
+counts it. A lock dip shorter than ``T`` blocks is reported only through the
+loss-of-lock interrupt.
 
 The count ``N`` is 16 bits wide and saturates at 65535. With ``T`` the
 ``acq_timeout`` of the CD working copy (the value of the block's own epoch
@@ -475,50 +427,30 @@ Interaction with the other restarts and with configuration:
 - A commit that lowers ``T`` to the current count or below times out on the
   next counted block. ``T = 0`` never times out.
 
-``T`` must exceed the time the loop needs to report lock, which is the
-acquisition (16 + 2 + 2^acq_log2 blocks and the hold) plus at least one lock
-window of 2^lock_win_log2 used blocks. A smaller ``T`` restarts the loop before
-any lock window can end, so the loop never locks. On a clean channel
-``stat_o.lock`` rose at the latest after 468 blocks in the small build
-(``make sim-timing``, 500 ppm) and 183 blocks in the large build
-(``make sim-tlock96``). The reset values, 1,024 blocks (32,768 symbols) in the
-small build and 384 blocks (36,864 symbols) in the large build, are about twice
-that. They leave room for every acquisition that locks within the
-20,000-symbol limit and for a few lock windows after it, so a slow but
-successful acquisition is not cut short and retried forever.
-
-Because the count also runs after a lock, ``T`` sets how long a loss of lock
-while tracking is tolerated before every loop behind the EB is restarted.
-``T`` should exceed the longest lock dip expected in service. The dips seen
-with the tap-centroid feedback at a ``cent_shift`` below the supported 5 (about
-800 cycles at 4) are longer than the large-build reset value of 384 blocks, so
-at such a setting they would now restart the chain. At 3, where lock was lost
-for good, the time-out now restarts acquisition every ``T`` + 1 cycles instead.
-A time-out restarts the chain exactly as a relock does, so the latency from the
-ADC to the LLR stays the same across it.
+``T`` must exceed the acquisition (16 + 2 + 2^acq_log2 blocks and the hold)
+plus at least one lock window of 2^lock_win_log2 used blocks, or the loop never
+locks. On a clean channel ``stat_o.lock`` rose at the latest after 468 blocks
+in the small build (``make sim-timing``, 500 ppm) and 183 blocks in the large
+build (``make sim-tlock96``). The reset values, 1,024 and 384 blocks, are about
+twice that. ``T`` should also exceed the longest lock dip expected in service,
+because the count runs after a lock too. The latency from the ADC to the LLR is
+the same across a time-out as across a relock.
 
 Tap centroid
 ------------
 
 The equalizer's tap centroid (4096 per tap, positive when the X filters weight
-older samples, see the equalizer's specification) says where the equalizer has
-put the energy of its taps. A positive centroid means that the EB samples are
-late. The loop turns the centroid outside the dead band into a bias that is
-subtracted from the detector output, so the Gardner loop settles at a sampling
-phase closer to the one where the taps are centred.
-
-The bias is a leaky integral of the centroid excess. In steady state it is
-proportional to the excess, and it reaches that value with a time constant of
-512 pulses (about 2,000 cycles at one pulse per equalizer update). The time
-constant is chosen longer than the equalizer needs to re-centre its taps after
-the sampling phase moves.
+older samples, as in svl_eq) is positive when the EB samples are late. The
+loop turns the centroid outside the dead band into a bias that is subtracted
+from the detector output. The bias is a leaky integral of the centroid excess
+with a time constant of 512 pulses, longer than the equalizer needs to
+re-centre its taps.
 
 A centroid pulse is used when ``cent_en`` is set, ``lock`` is high and 1,024
 earlier pulses have arrived in cycles with ``lock`` high since ``lock`` last
 rose, so pulse 1,025 after the rise is the first one used. The count runs
 whatever ``cent_en`` is, and it returns to zero in every cycle with ``lock``
-low. The first pulses after lock are skipped because the equalizer is then
-still converging, and a centroid of unconverged taps would pull the loop off.
+low. The first pulses are skipped because the taps are still converging.
 
 .. code-block:: text
 
@@ -544,31 +476,20 @@ register that follows ``A`` one cycle later, saturated to the width of ``S``
 cycles before ``stat_o.freq`` shows its integrator, and it uses the ``B`` of
 cycle u.
 
-We use a leak rather than a pure integral for two reasons.
+The bias leaks rather than integrating purely because the detector sums both
+polarizations. Centring the X filters fully would move the Y samples off their
+centres by the whole DGD and raise the lock metric past ``lock_off``.
 
-- The equalizer re-centres its taps only slowly after the sampling phase
-  moves. A pure integral kept growing over that lag and carried the X centroid
-  to zero at a DGD of about 0.3 symbol. There the Y samples sit so far from
-  their centres that the lock metric rose past ``lock_off``. With ``lock`` low
-  the integral stayed where it was, the growing DGD took the detector below
-  that bias, and the loop slipped. The centroid then stayed on the other side
-  (``make sim-top_centroid``, -169 to +188 at ``cent_shift`` 5).
-- Under a DGD the detector sums both polarizations, so centring the X filters
-  moves the Y samples off their centres by the whole DGD. A proportional bias
-  leaves a residual X centroid of the uncorrected drift divided by one plus the
-  loop gain, which keeps both the Y samples and the lock metric in range.
-
-``cent_shift`` must be 5 or more. A smaller shift raises both the rate at
-which the bias builds up and its final value, so the bias outruns the
-equalizer again and the timing lock can drop while the X centroid crosses
-zero. In ``make sim-top_centroid`` (small build, DGD ramping to 0.4 symbol,
+``cent_shift`` must be 5 or more, or the bias outruns the equalizer and the
+timing lock can drop while the X centroid crosses zero. In
+``make sim-top_centroid`` (small build, DGD ramping to 0.4 symbol,
 ``cent_shift`` 5, ``cent_dead`` 16) the X centroid is at -171 when the
 feedback starts and reads -30 to -57 over the last 1,200 cycles while the DGD
 keeps growing.
 
-A relock does not change the latency from the ADC to the EB input. The
-centroid pulls the phase by at most the half symbol that the Gardner detector
-can hold, so the integer alignment of the equalizer is kept.
+The centroid pulls the phase by at most half a symbol, so the integer
+alignment of the equalizer and the latency from the ADC to the EB input are
+kept.
 
 Status
 ------
@@ -659,11 +580,8 @@ from the last restart or from the clear, whichever is later.
      - locked before the clear
      - 0.0056 UI
 
-In the large build the estimator averages three times as many symbols per
-block and acquires at 4 dB, so that run locks on the noisy channel without a
-time-out. A time-out that falls just after the clear leaves the longest wait,
-up to ``T`` blocks plus one acquisition. No run lost or repeated a sample after
-lock.
+The large build acquires at 4 dB without a time-out. No run lost or repeated
+a sample after lock.
 
 The same tests also lock a 100 ppm channel, replace it with 300 cycles of noise
 at the signal's power and then bring the far end back at 500 ppm, which the
@@ -694,14 +612,9 @@ blocks plus 20,000 symbols of the return with no restart from outside.
      - 50,720
      - 0.0069 UI
 
-On a copy of the loop whose time-out stops counting at the first lock, neither
-build locks again in this run.
-
 Each run covers about 20,000 symbols after lock. ``make timing-sweep`` and
 ``make timing-sweep96`` run 200,000 symbols per point, with and without
-sinusoidal timing jitter, outside CI, and their figures are in
-``doc/targets.rst``. The loop delay limits how fast a jitter can be tracked,
-more so in the large build, where a block holds three times as many symbols.
-Near 1e-4 cycles per symbol (about 1 MHz in the small build) the loop
-amplifies jitter instead of tracking it. The requirement names
-no jitter amplitude or rate, so no tolerance point is specified here.
+sinusoidal timing jitter, outside CI. Their figures are in Measured targets,
+Timing recovery. Near 1e-4 cycles per symbol (about 1 MHz in the small build)
+the loop amplifies jitter instead of tracking it. The requirements name no
+jitter amplitude or rate, so no tolerance point is specified.
