@@ -10,8 +10,9 @@ PLL with Application to Ultra-High Speed Carrier Recovery Systems" (Section
 2.3) then tracks what is left of the symbol angle. During acquisition a
 frequency aid in the integral path of the DPLL pulls in residual offsets up
 to 1/(8T), and it switches itself off once the residual it measures has
-settled. The sum of both phases rotates every symbol. The unit also forms the equalizer error for a quarter
-of the symbols of each block and returns it in the equalizer output frame.
+settled. The sum of both phases rotates every symbol. The unit also forms the
+equalizer error for a quarter of the symbols of each block and returns it in
+the equalizer output frame.
 
 The two polarizations are processed identically and independently. They share
 only the configuration, the sideband and the error phase counter. Everything
@@ -76,8 +77,7 @@ either stage disabled and across restart. The data of an invalid block are
 don't-care on both outputs, and such a block changes no state.
 
 The main steps sit at these cycle offsets from the input port. Only the two
-latencies are visible at the ports. The offsets explain which state a loop
-step can see.
+latencies are visible at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +116,6 @@ step can see.
      - rotated symbols on ``x_o`` and ``y_o``
    * - 38
      - equalizer error on ``err_x_o`` and ``err_y_o``
-
-The angle of the V&V window sum takes one CORDIC iteration per cycle, because
-two iterations on its 22 bits do not fit the clock. The symbol angles take
-two per cycle and run beside V&V, so they add no latency.
 
 Blocks are numbered in the order in which valid blocks arrive. Block b is the
 b-th valid block since the last reset or restart, starting at b = 0. Every
@@ -160,9 +156,7 @@ Number formats
      - signed, 24 fraction bits, 40 bits
 
 ``M = ceil(log2(P))`` is 5 in the small build and 7 in the large. The loop
-carries ``F = 47 + M`` fraction bits (52 and 54), which are the 16 fraction
-bits of ``D`` plus the largest integral shift (``ki_shift`` 31 and M). The
-aid increment needs at most 24 of them.
+carries ``F = 47 + M`` fraction bits (52 and 54).
 
 ``rsat(v, s, w)`` denotes round half up by s bits followed by saturation to w
 signed bits, ``(v + 2^(s-1)) >> s`` with an arithmetic shift. ``>>`` on a
@@ -187,9 +181,9 @@ epoch.
      - V&V enable. When low, the V&V phase of the block is zero.
    * - ``vv_n``
      - half window N. Values above 16 act as 16. N = 0 is a one-symbol
-       window, not a bypass. The window cancels a residual offset beyond
-       about 1/(4(2N+1)T), so V&V must be disabled while the frequency
-       estimator is off.
+       window, not a bypass. V&V must be disabled while the frequency
+       estimator is off, because the window cancels a residual offset beyond
+       about 1/(4(2N+1)T).
    * - ``dpll_en``
      - DPLL enable. When low, the DPLL phase of the block is zero and the loop
        state is cleared.
@@ -298,9 +292,8 @@ Viterbi-and-Viterbi
 -------------------
 
 Fourth power of each symbol, with x = (re, im). An inner-ring symbol enters
-as 3x, exactly the ratio of the outer to the inner radius, so both rings reach
-the window with the same weight. A middle-ring symbol has ``v = 0``, so only
-the QPSK-like points are summed.
+as 3x, so both rings reach the window with the same weight. A middle-ring
+symbol has ``v = 0``.
 
 - ``q.re = rsat(re*re - im*im, 10, 14)``, ``q.im = rsat(2*re*im, 10, 14)``
 - ``v.re = rsat(q.re*q.re - q.im*q.im, 10, 14)``,
@@ -369,16 +362,12 @@ and ``f(b-1)`` (integral frequency per symbol), and forms:
    ``w_m = (psi(b) + pre8_m * 2^(F - 8 - kp_shift) + m * u(b)) mod 2^(16+F)``,
    and the DPLL phase of lane m is ``w_m >> F``.
 
-In angle units the step of step 1 is ``Ki * D / 2^M`` with
-``Ki = 2^-ki_shift``, so Ki acts on the block mean in the small build and on
-0.75 times it in the large. No step divides by P.
+In angle units the step of step 1 is ``Ki * D / 2^M``, so Ki acts on the
+block mean in the small build and on 0.75 times it in the large.
 
-The middle ring has two points in every quarter turn, at pi/4 -/+ atan(1/2).
-With ``H = 4836 = round(2^14 * atan(1/2) / (pi/2))`` they sit at
-``2^13 - H = 3356`` and ``2^13 + H = 13028``, and the nearest of them is the
-reference, so ``eps_k`` is the angle to the nearest 16QAM point of the ring.
-The boundary between them lies at ``t_k = 2^13`` and at the quarter-turn
-wrap, so the detector keeps the period pi/2 of the QPSK one.
+The middle-ring offsets 3356 and 13028 are ``2^13 -/+ H`` with
+``H = 4836 = round(2^14 * atan(1/2) / (pi/2))``, the two points of the ring
+in each quarter turn, so ``eps_k`` is the angle to the nearer of them.
 
 ``kp_shift``, ``ki_shift`` and l are those of block b. With l = 1, block b
 uses the integral sums of every block up to b - 1, and with l = 2 up to b - 2.
@@ -389,71 +378,28 @@ or skips one. A block with ``dpll_en`` low has DPLL phase zero and sets
 and 3 from ``psi(b)`` and ``f(b-3)``, and the frequency aid processes it like
 any other block.
 
-The clamp reads only the stored frequency, so it is decided from the top bits
-of its register, and the sign of the new step plays no part. A frequency
-beyond the limit therefore moves from the limit itself at the next update.
-It can pass the limit by one step and one aid increment at most. With
-``|D| < 2^46`` a step is below 2^77 and an aid increment at most 2^(F+13), so
-``f`` stays below 2^78 in magnitude and never wraps in its 79 bits.
+The clamp reads only the stored frequency, so a frequency beyond the limit
+moves from the limit itself at the next update. It can pass the limit by one
+step and one aid increment at most, and never wraps in its 79 bits.
 
-``psi(b)`` is the loop phase of lane 0, because step 3 measures lane 0
-against it, and lane m lies m symbols later. Step 8 therefore adds
-``m * u(b)`` and step 7 advances ``psi`` by P symbols. The reference paper
-writes the same prediction as ``(m+1) * f`` from the phase of the last symbol
-of the previous block.
+``psi(b)`` is the loop phase of lane 0, and lane m lies m symbols later.
 
 ``D(b)`` is the linearised sum ``sum_k (1 - Kp*(P-1-k)) * eps_k`` of the
-corrected errors. That sum is exact only while no lane error, taken against
-its own lane phase, leaves [-pi/4, pi/4). During pull-in nearly every block
-has such lanes, the linearised sum then carries no frequency information, and
-the loop alone pulls in only about 0.03 cycles per symbol at P = 32. The
-frequency aid below supplies the pull-in. The quarter-turn count of earlier
-versions of this unit is removed, because it entered the integral sum nine
-blocks late and still fell short of the capture target.
+corrected errors. It carries no frequency information while lane errors leave
+[-pi/4, pi/4), so the loop alone pulls in only about 0.03 cycles per symbol at
+P = 32 and the frequency aid below supplies the pull-in.
 
 The ramp of step 2 uses the frequency of three blocks earlier, because the
-lane low bits ``c_k`` and their sums are formed two cycles ahead of the loop
-cycle. The correction of steps 4, 5 and 8 then moves the errors linearly
-(without a new wrap) to the frequency of the previous block. Only the newest
-integral step is missing from the errors of a block. It still enters its
-phase through ``u(b)``. The floating-point model below gives the cost of this
-ramp.
+lane low bits are formed two cycles ahead of the loop cycle. Steps 4, 5 and 8
+correct the errors to the frequency of the previous block.
 
-The proportional loop closes in one cycle in compare-and-count form. Each
-lane has an offset ``o_k``, 2^13 for an inner or outer symbol and 3356 for a
-middle-ring one. The sum ``A = sum_k (c_k - o_k)``, the weighted sum
-``sum_k (P-1-k) * (c_k - o_k)``, the count ``n`` of middle-ring lanes and
-``9672 * n`` (9672 = 2H) are registered a cycle ahead. In the loop cycle every
-lane compares ``c_k < p`` and every middle-ring lane also compares
-``c_k < p'`` with ``p' = p xor 2^13``. With B the number of lanes below p and
-``B1`` and ``B2`` the middle-ring lanes below p and below p',
-
-``S = A - P*p + 2^14 * B - 9672 * (B1 - B2 + n * (1 - p[13]))``
-
-because a middle-ring lane has ``t_k >= 2^13`` exactly when
-``[c_k < p] - [c_k < p'] + (1 - p[13])`` is one. T is formed the same way with
-the weights ``P-1-k``. This gives exactly the sums of step 5. In QPSK ``n`` and
-both middle counts are zero and the form reduces to
-``S = A - P*p + 2^14 * B``.
-
-The loop cycle is built so that only the counts arrive late. B, B1 and B2
-enter the next ``psi`` as shifted operands, one for each set bit of 9672, and
-the integral sum takes the lane terms
-``2^14 [c_k < p] - 9672 ([c_k < p] - [c_k < p'])`` (the middle part for
-middle-ring lanes only) and the same terms times ``P-1-k`` from carry-save
-trees. Products by P and by ``P*(P-1)/2`` are split into shifted operands in
-the same way, subtracted terms enter as complements, and every Kp shift amount
-is registered a cycle ahead. The integral phase is folded into ``psi``, so it
-is part of the common compare threshold and never a per-lane term.
-
-The integral sum is never carry-propagated. It is formed from the
-compare-and-count lane terms and the correction of step 4, which holds no part
-of the newest step, so it always has 16 fraction bits, and the loop cycle
-registers it as a carry-save pair. The step ``2^(31 - ki_shift)`` is a left
-shift into the F fraction bits of the frequency, so each half of the pair is
-shifted on its own and no bit is dropped. Every sum that takes the two halves
-as operands thus gives exactly the result that ``D`` itself would, and the
-split of ``D`` between the halves is not visible.
+The proportional loop closes in one cycle in compare-and-count form. Each lane
+compares ``c_k`` with ``p`` (and a middle-ring lane also with
+``p xor 2^13``), and the counts enter the sums as shifted operands. The result
+equals steps 5 to 7 exactly. The integral sum is never carry-propagated and is
+registered as a carry-save pair, and each half is shifted by
+``31 - ki_shift`` on its own, so the split of ``D`` between the halves is not
+visible.
 
 Frequency aid
 -------------
@@ -505,14 +451,10 @@ DPLL clear. The aid state of block -1 is ``eps_(P-1) = 0``, ``G = 0``,
    polarization. ``idle`` then stays 0 until a block 0 of the aid (the
    cleared block or the first block of a restart) has passed this step.
 
-``H`` and ``up`` are zero whenever the gate closes, so the slow average
-starts afresh with the first block after a close and the residual of a
-pull-in never reaches it. ``H / 2^k`` follows the block sum with a time
-constant of 2^k blocks, and ``|H| <= 2^k * (P * 2^13 + 1)``. Both thresholds
-are in units of 2^-20 cycles per symbol, the unit of ``16 * A / P``. The
-close rule has no hysteresis of its own. The slow average and the long
-reopen count keep noise near the SNR of BER 1e-3 from reopening the gate,
-while a residual that the loop cannot hold still reopens it.
+``H`` and ``up`` are zero whenever the gate closes, so the residual of a
+pull-in never reaches the slow average. ``|H| <= 2^k * (P * 2^13 + 1)``. Both
+thresholds are in units of 2^-20 cycles per symbol, the unit of
+``16 * A / P``.
 
 The aid and the gate use the configuration of the block being processed, so
 a new epoch changes the gain, thresholds, counts and ``k`` from its first
@@ -545,12 +487,9 @@ treat it like the first block after a restart. ``psi``, ``f``, ``D``, the
 ramp history, ``eps_(P-1)`` of the previous block and the increments ``a``
 already formed are kept. With the gate on the flag has no effect.
 
-The re-arm keeps the frequency. A loss of pilot lock with the gate off means
-that the loop slips on a residual beyond its reach, typically after a
-frequency step, and the aid only has to pull in that step. Clearing the
-frequency would make it pull in the whole offset again, up to 1/(8T) with
-the estimator off, and lose the data for that time. A frequency that is far
-off is still cleared by the no-lock count, which runs again from the re-arm.
+The re-arm keeps the frequency, so after a frequency step the aid pulls in
+only the step. A frequency that is far off is still cleared by the no-lock
+count, which runs again from the re-arm.
 
 The top drives ``pilot_lock_i`` with ``stat_o.lock`` of svl_pilot, which falls
 in cycle t + 4 for the block that entered the pilot unit in cycle t, 37 cycles
@@ -568,23 +507,16 @@ block only selects the configuration the block is processed with. None of
 the presets depends on the configuration, so the order is free.
 
 The aid gain acts on the block sum scaled by 2^-M like the integral sum, so
-in the large build it is 0.75 times the nominal 2^-aid_shift per block. The
-lane errors of a block carry the ramp of ``f(b-3)`` and the proportional step
-of the previous block, and these terms largely cancel over the sum, which
-without wraps equals ``eps_(P-1)(b) - eps_(P-1)(b-1)``. The wraps of step 1
-are what count the quarter turns of a residual ramp and make the sum a
-frequency measure. After lock the sum reads about zero, and the averages keep
-single-block wraps from reaching the gate.
+in the large build it is 0.75 times the nominal 2^-aid_shift per block.
 
 Reset values of the gate
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The close rule keeps ``aid_thresh`` 1049 (about 0.001 cycles per symbol) and
+The close rule takes ``aid_thresh`` 1049 (about 0.001 cycles per symbol) and
 ``aid_count`` 16. The reopen threshold must lie below the reach of the loop
-without the aid, so that a step the loop cannot pull in by itself reopens the
-gate, and the slow average must stay below it on noise and jitter at the SNR
-of BER 1e-3. Every figure below comes from the bit-true model at the reset
-gains, two seeds per case.
+without the aid, and the slow average must stay below it on noise and jitter
+at the SNR of BER 1e-3. Every figure below comes from the bit-true model at
+the reset gains, two seeds per case.
 
 ``make cpr-reach`` locks the loop, switches the aid off and applies frequency
 steps of both signs (QPSK, 8192 blocks, no noise and 11.4 dB). The reach is
@@ -636,19 +568,15 @@ k = 9 (peak 502 to 676, never for 64 blocks in a row), which sets
 ``make cpr-step`` applies steps of 1.05, 1.25 and 2 times the reach after
 lock (QPSK, no noise and 11.4 dB, both signs). Every run ended locked on the
 step in both builds. Where the loop alone could not pull the step in, the
-gate reopened 270 to 800 blocks after the step at k = 9, most of that time
-being the rise of the slow average.
+gate reopened 270 to 800 blocks after the step at k = 9.
 
 The reset aid gain suits QPSK but not 16QAM at the SNR of BER 1e-3 in the
-small build. There a lane difference that wraps on noise moves the block sum
-by 2^14, and at ``aid_shift`` 3 that moves the frequency of five blocks later
-by 0.001/T. The frequency jump widens the lane errors of the next blocks, so
-more of them wrap. On the recorded CPR input of the start-up runs at 19.4 dB
-the standard deviation of ``A`` from block 2,000 on is 5,700 to 7,700 with
-the gate closed and 18,000 to 21,000 while the aid runs
-(``make cpr-replay``), and the fast average then rarely stays below the
-close threshold for 16 blocks in a row. The small build's 16QAM bring-up
-therefore sets ``aid_shift`` 4 (``doc/interface.rst``). With the bring-up
+small build, where noise wraps of the lane differences keep the fast average
+above the close threshold. On the recorded CPR input of the start-up runs at
+19.4 dB the standard deviation of ``A`` from block 2,000 on is 5,700 to 7,700
+with the gate closed and 18,000 to 21,000 while the aid runs
+(``make cpr-replay``). The small build's 16QAM bring-up therefore sets
+``aid_shift`` 4 (Interface specification, Bring-up). With the bring-up
 values (``aid_shift`` 4, ``reopen_thresh`` 512) ``make cpr-gate-qam``
 captures +/-0.1/T at 19.4 dB by block 313 to 476 (140 to 358 at
 ``aid_shift`` 3). After a capture, a restart or a pilot-loss re-arm the gate
@@ -693,76 +621,11 @@ how many shifted operands a constant product takes.
      - 1 (L = 32)
      - 1 or 2 (L = 96 or 192)
 
-Cycle c below starts from the registers of row c of the timing table and ends
-in those of row c + 1, so the loop cycle 30 starts from the low-bit sums and
-ends in the lane errors. The rows are those of block b. A register that feeds
-a whole block (the pair, ``f``, ``a``, ``psi``, ``delta`` and the Kp shift)
-is copied once per lane group, and each group reads its own copy.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cycle
-     - integral path
-   * - 27
-     - The ramp copies take ``g = (f(b-3) >> (F-24)) mod 2^40``. This is the
-       frequency of the loop cycle running in the same cycle when blocks b - 3
-       to b follow each other, else the stored frequency or the one before
-       it. Blocks 0 to 2 take ``g = 0``.
-   * - 28
-     - Lane low bits ``c_k`` (step 2).
-   * - 29
-     - Lane offset sums. The loop input registers take ``a(b-5)`` from the
-       aid history, the shift ``31 - ki_shift``, l and every Kp shift
-       amount.
-   * - 30
-     - Loop cycle, described below.
-   * - 31
-     - The lane ramp pair of every lane is closed by one carry-propagate
-       add, modulo 2^(16+F). Wrapped lane differences of the aid.
-   * - 32
-     - Lane base ``psi(b) + m * u(b) - (m*(m+1)/2) * delta * 2^(F-8-kp_shift)``
-       plus the V&V phase and the table rounding, at full width, then kept
-       to 24 fraction bits. Aid block sum ``A(b)``.
-   * - 33
-     - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
-       aid history.
-   * - 34
-     - Lane phase: the base plus ``pre_m * 2^(24-kp_shift)`` gives ``w_m``
-       and its table values.
-
-The loop cycle of block b starts from ``psi(b)``, the stored ``f(b-1)``, the
-registered ``a(b-5)`` and the pair of ``D(b-1)``, or of ``D(b-2)`` with
-l = 2. The pair of ``D(b-1)`` was registered by the loop cycle of block
-b - 1, which can be the cycle before. The cycle forms:
-
-- The compares, the counts and the weighted constant tree, and the reduction
-  of every operand of ``D(b)`` (step 6) to a carry-save pair of 79 bits,
-  which is registered. No carry-propagate add acts on ``D(b)``.
-- ``fc`` from bits 78 down to F+13 of ``f(b-1)``.
-- The two halves of ``j(b)``, each shifted left by ``31 - ki_shift``
-  modulo 2^79.
-
-The block frequency ``u(b)`` then enters four sums in this cycle, always as
-the four operands ``fc``, both halves of ``j(b)`` and
-``a(b-5) * 2^(F-24)``:
-
-1. the start-phase sum ``psi(b+1)`` of step 7, one carry-save tree with the
-   counts and one carry-propagate add into the ``psi`` register,
-2. the frequency update ``f(b)`` of step 1, one carry-propagate add,
-3. the lane ramp ``m * u(b)`` of every lane m: each lane group reduces the
-   four operands to a pair, and each lane sums one shifted copy of that pair
-   per set bit of m in a carry-save tree, registered as a pair,
-4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
-   from the four operands and the stored ``f(b-2)``, with one carry-propagate
-   add.
-
-An integral sum ``D(b)`` with l = 1 therefore first moves the lane phases of
-block b + 1 (through ``m * u(b+1)``, lane 0 not at all), then the start phase
-of block b + 2 and the lane sums of block b + 2 through ``delta(b+2)``.
-With l = 2 every step is one block later. The aid measured on block b
-reaches block b + 5, the earliest block whose loop input is chosen after
-``a(b)`` is written with at most one idle between valid blocks.
+With l = 1 an integral sum ``D(b)`` first moves the lane phases of block
+b + 1 through ``m * u(b+1)`` (lane 0 not at all), then the start phase and the
+lane sums of block b + 2. With l = 2 every step is one block later. The aid
+measured on block b reaches block b + 5 with at most one idle cycle between
+valid blocks.
 
 Output rotation
 ---------------
@@ -835,11 +698,8 @@ the modulus error is ``rsat(y * (R - |x|^2), 19, 12)`` per component.
      - zero
      - zero
 
-The CMA modulus is ``E|s|^4 / E|s|^2`` of the constellation: 2^19 for QPSK at
-512 per component and ``round(13.2 * d^2) = 692221`` for 16QAM. RDE takes the
-squared radius of the ring that the ring classes above give for ``|x|^2``, so
-in QPSK it equals CMA. Both use ``|x|^2`` in place of ``|z|^2`` because the
-rotations do not change the modulus.
+RDE takes the squared radius of the ring that the ring classes above give for
+``|x|^2``, so in QPSK it equals CMA.
 
 The decision error slices the output symbol z of the lane. In QPSK
 ``s.re = +1`` if ``z.re >= 0``, else -1. In 16QAM ``s.re`` is +/-3 when
@@ -849,10 +709,8 @@ follows from ``z.im`` alike. With (Cb, Sb) the table values of ``beta_k``,
 - ``g.re = s.re*Cb - s.im*Sb`` and ``g.im = s.re*Sb + s.im*Cb``
 - ``e.re = sat12(((g.re * A + 2^11) >> 12) - y.re)``, likewise ``e.im``
 
-This is the decision point minus z, rotated back by ``beta_k``. The term z
-rotated back is the input symbol rotated by the FOE phase alone, which is y.
-In QPSK ``(g * 512 + 2^11) >> 12`` equals ``(g + 4) >> 3``. Every error has
-the sign of wanted minus actual.
+This is the decision point minus z, rotated back by ``beta_k``. Every error
+has the sign of wanted minus actual.
 
 Status
 ------
@@ -867,8 +725,10 @@ Floating-point model
 
 ``dv/model/dpll_float.py`` holds the serial DPLL of the reference paper and the
 parallel loop above without quantization, with either the exact ramp of the
-paper or the ramp of this unit. Running ``python3 dv/model/dpll_float.py``
-prints the responses below (10 GBd, small-signal phase transfer).
+paper or the ramp of this unit, and the frequency aid and limit in the form
+above. ``make dpll-float`` prints every table of this section (10 GBd,
+small-signal phase transfer, and for the pull-in QPSK, V&V off, l = 1 and
+3000 blocks).
 
 .. list-table::
    :header-rows: 1
@@ -901,12 +761,12 @@ prints the responses below (10 GBd, small-signal phase transfer).
      - 101 MHz
      - 0.46 dB
 
-``dv/model/dpll_float.py`` also holds the frequency aid and the frequency
-limit in the form above, without quantization, and ``make dpll-float`` runs
-the pull-in and gate figures below (QPSK, V&V off, l = 1, 3000 blocks).
+Only the block mean reproduces the reference response (about 200 MHz and
+0.3 dB), so the integral sum is scaled as a block mean. The P = 32 rows at
+Kp = 2^-4 show the block recursion pole at -1.
 
 Without the aid the loop keeps no offset beyond its proportional range. The
-final frequency at P = 32, Kp = 2^-5, Ki = 2^-7 and 10 dB SNR was:
+final frequency at P = 32, Kp = 2^-5, Ki = 2^-7 and 10 dB SNR is:
 
 .. list-table::
    :header-rows: 1
@@ -980,10 +840,6 @@ first switch-off in one of six runs at P = 32 and Kp = 2^-4 (two changes at
 10.0 dB), in none at Kp = 2^-5 with either Ki, and in one of six at P = 96
 with either ``ki_shift`` (at 9.5 dB).
 
-Only the block mean reproduces the reference response (about 200 MHz and
-0.3 dB), so the integral sum is scaled as a block mean (``M`` in step 1). The
-P = 32 rows at Kp = 2^-4 show the block recursion pole at -1.
-
 Comparison with the floating-point loops
 ----------------------------------------
 
@@ -992,10 +848,7 @@ Comparison with the floating-point loops
 ``angle(x_i) - angle(x_o)``, with the float loops of ``dv/model/dpll_float.py``
 on the angles of the same input. The limits are 0.006 rad RMS and 0.03 rad
 peak. The DPLL runs at Kp = 2^-5 in the small build and 2^-7 in the large
-build (P*Kp = 1 and 0.75), with ``ki_shift`` = 7. In the float model the small
-build's stimulus moves the phase by 0.04 rad RMS for Ki twice too large, by
-0.026 for l = 2 instead of 1 and by 0.014 for the exact ramp, so the limits
-separate these.
+build (P*Kp = 1 and 0.75), with ``ki_shift`` = 7.
 
 .. list-table::
    :header-rows: 1
@@ -1020,22 +873,15 @@ separate these.
 
 ``make cpr-replay`` records the CPR input of the five start-up runs of
 ``make startup-ber-16qam`` and runs it on the bit-true loop and on a
-floating-point twin in ``dv/tb/cpr_replay.py``. The twin keeps every block
-rule of the unit, the delayed no-lock clear and the pilot-loss re-arm, and
-quantizes nothing. Run one block at a time from the same bit-true state, the
-two agree in the frequency to 5e-13 angle units per symbol and in the aid
-block sum and its fast average within one unit. The bit-true integral sum is
-0.9 to 1.1 units above the float one on average, and the block-start phase
-0.04 units, because step 4 floors the ramp correction and ``P*(P-1)/2``
-times the lost fraction enters S8. One to nine blocks in 4,917 per
-polarization hold a lane error on a wrap or on the middle-ring boundary,
-where the two loops decide a quarter turn or 2H apart. Run freely the loops
-part at block 76 to 1,124 and then follow different paths. Over 20 rotated
-copies of each of the ten records both lock and hold to the end in 200 of
-200 runs at the bring-up value ``aid_shift`` 4, and in 191 (bit-true) and
-192 (float) of 200 at ``aid_shift`` 3. The bit-true aided loop therefore
-follows its float model, and a single record can lock in one and not in the
-other.
+floating-point twin in ``dv/tb/cpr_replay.py`` that keeps every block rule of
+the unit. Run one block at a time from the same state, the two agree in the
+frequency to 5e-13 angle units per symbol and in the aid block sum and its
+fast average within one unit. The bit-true integral sum is 0.9 to 1.1 units
+above the float one on average, because step 4 floors the ramp correction.
+Run freely the loops part at block 76 to 1,124. Over 20 rotated copies of each
+of the ten records both lock and hold to the end in 200 of 200 runs at
+``aid_shift`` 4, and in 191 (bit-true) and 192 (float) of 200 at
+``aid_shift`` 3.
 
 Known limits
 ------------
@@ -1043,28 +889,22 @@ Known limits
 - At P = 32 and Kp = 2^-4 the loop peaks by about 16 dB, so the capture and
   jitter targets at those settings are expected to fail.
 - The ramp lag costs about 0.23 dB of peaking at P = 32 and Kp = 2^-5.
-- ``make sim-cpr_qam`` and ``make sim-cpr_qam96`` also check the 16QAM forms
-  from the ports alone: after lock the output lies on the 16QAM grid (error
-  vector magnitude below 0.11 at 22 dB SNR, 0.079 and 0.083 measured at
-  P = 32), and every error has the size its definition gives, within rounding
-  and, for the decision error, the 1.5 table steps by which beta can differ
-  from the two rotations.
-- Without the aid the loop pulls in up to about 0.03 cycles per symbol at
-  P = 32, Kp = 2^-5 and Ki = 2^-7 in the floating-point model. The per-lane
-  sum of the reference paper gets no further at these settings.
+- ``make sim-cpr_qam`` and ``make sim-cpr_qam96`` check the 16QAM forms from
+  the ports alone, to an error vector magnitude below 0.11 at 22 dB SNR
+  (0.079 and 0.083 measured at P = 32) and, for the decision error, within
+  the 1.5 table steps by which beta can differ from the two rotations.
 - A reopen threshold above the residual that the loop can hold leaves a
   loop that slips on a smaller step with the gate off until pilot lock is
   lost. The reset reopen thresholds lie below the measured reach.
 - At P = 96 the 16QAM detector reads a residual of about a quarter turn per
   block (-0.0017/T to -0.0027/T) at about a fifth of its size, so the gate
   can close on it during a pull-in at 19.4 dB (``make cpr-gate``). The reopen
-  rule opens it again after about 570 blocks at k = 8, and the loop then
-  locks on the offset.
+  rule opens it again after about 570 blocks at k = 8.
 - For the same reason a 16QAM step beyond the reach (19.4 dB,
   ``make cpr-step``) ended off the step in 4 or 5 of 12 runs per build at any
   k. Either the gate stayed closed on a slipping loop or the aid locked on a
-  quarter turn per block. Only the pilot-loss re-arm can catch these, and the
-  unit runs have no pilots, so it was not measured there.
+  quarter turn per block. Only the pilot-loss re-arm can catch these. The
+  unit runs have no pilots, so the re-arm is not measured there.
 - At P = 32 and the stated gains (Kp = 2^-4, Ki = 2^-7) with the jitter of
   the jitter target at 13.33 dB (``make cpr-jitter``) the gate reopened 2 to
   34 times per run at k = 8, 9 and 10, because that loop slips under the
