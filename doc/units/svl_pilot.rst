@@ -191,18 +191,13 @@ pilot at offset o, in order:
    else:             run = 10
    h = (h << 1 | c) & 0x3FF
 
-The check is the PRBS recurrence on the parity of quadrant differences,
-``e[m] = e[m-4] xor e[m-9]`` with ``e[m] = c[m] xor c[m-1]``, and it does not
-depend on the rotation. Offset o is a candidate after block b when
+The check does not depend on the rotation. Offset o is a candidate after block b when
 ``run >= 10 + L``. ``C_b`` is the candidate with the longest ``run`` after
 block b, the lowest offset among equal runs, or none if no offset is a
 candidate. The block on which a restart takes effect sees no candidate.
 
-A wrong offset passes each check with probability one half, so at a small L
-the lowest candidate would usually be a wrong one, while the true offset soon
-reaches the saturated run of 31. Stage one runs in every state of the lock
-state machine and is cleared (every ``run`` to 0) only by a restart. ``h``
-needs no clearing, because ``run`` below 10 hides it.
+Stage one runs in every state of the lock state machine and is cleared
+(every ``run`` to 0) only by a restart. ``h`` is not cleared.
 
 Stage two and lock
 ------------------
@@ -237,18 +232,17 @@ VERIFY, for a pilot with quadrant q:
   SEARCH.
 
 The two equations are the recurrence ``b[k] = b[k-4] xor b[k-9]`` on the
-interleaved bit stream ``b0(m), b1(m)``. The correct rotation never fails in
-the absence of errors. A wrong rotation can pass at most 5 pilots in a row,
-which is why at least 6 checks are needed.
+interleaved bit stream ``b0(m), b1(m)``. A wrong rotation can pass at most 5
+pilots in a row.
 
 On entering LOCK, ``w`` is loaded with the last 9 derotated bits of the
 stream, bit 0 oldest, taken with the new ``rot`` from the pilot 4 places back
 up to the current pilot: ``w = {b1(u_0), b0(u_0), b1(u_1), b0(u_1), ...,
 b1(u_4)}``, so ``w[0] = b1(u_4)`` and ``w[8] = b1(u_0)``. ``win_cnt`` and
 ``win_err`` are cleared and ``pend`` is none. Later pilots of the same block
-are processed in LOCK.
-An all-zero ``w`` is a fixed point of the PRBS that a constant input would
-produce, so in that case the state becomes SEARCH instead of LOCK.
+are processed in LOCK. When ``w`` is all zero, the state becomes SEARCH
+instead of LOCK, because a constant input produces that fixed point of the
+PRBS.
 
 LOCK, for a pilot with quadrant q:
 
@@ -270,17 +264,14 @@ LOCK, for a pilot with quadrant q:
 - Otherwise ``win_cnt`` counts up, and at the 64th pilot of the window both
   ``win_cnt`` and ``win_err`` return to 0.
 
-A pilot is in error exactly when the bits of ``(q - rot) mod 4`` differ from
-``(e0, e1)``, as without slip correction. A slip therefore costs one pilot
-error, and at ``err_limit = 0`` it drops lock instead. A lone wrong pilot is
-counted as an error and changes nothing else, because the next pilot agrees
-with ``rot`` again and clears ``pend``. The change point is always the
-previous pilot at ``off``, S symbols before the confirming pilot.
+A slip costs one pilot error, and at ``err_limit = 0`` it drops lock instead.
+A lone wrong pilot is counted as an error and changes nothing else. The change
+point is always the previous pilot at ``off``, S symbols before the confirming
+pilot.
 
-Because stage one keeps running, a lock lost through pilot errors does not
-start the grid search from scratch. The true offset is a candidate again
-after at most L more pilots, and stage two then takes ``5 + max(L, 6)``
-pilots to fix the rotation.
+After a loss of lock the true offset is a candidate again after at most L
+more pilots, because stage one keeps running, and stage two then takes
+``5 + max(L, 6)`` pilots to fix the rotation.
 
 Slip correction
 ---------------
@@ -303,16 +294,10 @@ b - j + 1 to b - 1 get the new rotation, in the records whose ``lock`` is set.
 Only the first confirmed slip of a block can reach back into earlier blocks,
 so a block rewrites earlier records at most once per polarization.
 
-The change point is the previous pilot at ``off``, S symbols before the
-confirming pilot at lane k, so ``j = ceil((S - k)/P)``. With S at most 256
-this never exceeds ``ceil(256/P) = D``, so every held record that needs the
-new rotation gets it, for every spacing and whether or not S is a multiple of
-P. The FEC decoder therefore sees in the wrong quadrant only the symbols
-between the slip itself and the first disagreeing pilot, fewer than S.
-
-The delay line sets this reach. The lock state machines see a block four
-cycles after it enters, the records of D blocks must follow it, and one idle
-cycle must fit among them, which gives ``lat_pilot(P) = ceil(256/P) + 6``.
+For a confirming pilot at lane k, ``j = ceil((S - k)/P)``, which never
+exceeds D. The FEC decoder therefore sees in the wrong quadrant only the
+symbols between the slip itself and the first disagreeing pilot, fewer than
+S.
 
 X/Y assignment
 --------------
@@ -358,8 +343,7 @@ LOCK, let ``d = (off_Y - off_X) mod S``.
   ``N(A(w_X))`` or if ``N(w_Y) = A(w_X)``, and to 1 if ``w_X`` equals
   ``A(w_Y)`` or ``N(A(w_Y))`` or if ``N(w_X) = A(w_Y)``.
 
-The tests for 0 and for 1 test advances of 254, 256 or 258 bits against 253,
-255 or 257 bits, so they never hold together. In every other case the swap
+The tests for 0 and for 1 never hold together. In every other case the swap
 bit keeps its value. It is 0 after reset and restart. The swap bit after
 block b applies to the output of block b.
 
@@ -402,10 +386,9 @@ previous valid block of input p (all zero after reset). Output o
 Differential decoding
 ---------------------
 
-Differential encoding makes the data bits independent of the absolute
-quadrant. The transmitter takes the data symbols of each polarization in
+The transmitter takes the data symbols of each polarization in
 order, skipping pilots. With ``a_n`` the symbol mapped from the bits of data
-symbol n (QPSK or 16QAM as in ``doc/interface.rst``) it sends
+symbol n (QPSK or 16QAM as in the Interface specification) it sends
 ``x_n = a_n * j^v``, where v is the quadrant of the previous sent data symbol
 of that polarization, 0 for the first data symbol of the stream. Pilots are
 sent unchanged and never enter the chain.
@@ -420,9 +403,7 @@ output o, whatever ``diff_en`` is, and it is 0 after reset. A flagged symbol
 is a pilot and is output with its rotation as usual. Without lock there are
 no flags and every symbol is data.
 
-A common rotation r of the channel turns both symbols by the same amount, so
-the output ``a_n * j^v * j^r * (-j)^(v + r)`` equals ``a_n`` for QPSK and
-16QAM alike. A decision error in a reference symbol corrupts the symbol that
+A decision error in a reference symbol corrupts the symbol that
 follows it as well. A slip between two data symbols corrupts one symbol.
 
 Configuration and epoch
@@ -499,8 +480,7 @@ The monitor keeps one armed flag per polarization:
   previous 255 cycles or more. The last phase follows the active
   configuration: DD-LMS when ``EQ_CTRL.DD_EN`` is set, otherwise RDE for
   16QAM and joint CMA for QPSK. The 255 cycles exceed the latency from the
-  equalizer to the pilot unit in both builds, so the blocks behind the lock
-  were equalized in that phase.
+  equalizer to the pilot unit in both builds.
 - A falling edge of ``lock`` counts as a loss only while the flag of its
   polarization is set.
 
@@ -510,30 +490,21 @@ restart itself causes about four cycles later.
 Testbenches
 -----------
 
-The bit-true unit test (``sim-pilot`` and ``sim-pilot96``) compares every
-output with the transaction model. One of its cases slips the quadrant by +1
-and -1 at S = 256 and at S = 200, which is not a multiple of P in either
-build, with an idle cycle between the two pilots that confirm the first slip.
-At S = 256 and P = 32 the change point lies exactly D blocks back. Besides the
-model comparison, every decision from lock on must equal the transmitted
-symbol except those from a slip up to its first pilot.
+``make sim-pilot`` and ``make sim-pilot96`` compare every output with the
+transaction model. One case slips the quadrant by +1 and -1 at S = 256 and at
+S = 200, which is not a multiple of P in either build, with an idle cycle
+between the two pilots that confirm the first slip. At S = 256 and P = 32 the
+change point lies exactly D blocks back.
 
-Besides the bit-true unit test, the targets
-``sim-pilot_sync`` and ``sim-pilot_sync96`` check the unit
-against the transmitted stream itself. A transmitter built from the pilot
-scheme of ``doc/interface.rst`` feeds both inputs through a quadrant rotation,
-an optional tributary swap, noise and idle cycles. Once both outputs are
-locked, every flag must sit on a transmitted pilot, every pilot must be
-flagged and every hard decision must equal the bit sent on that output's own
-tributary. Lock must come within ``2 * ((10 + L) + (5 + max(L, 6)))`` pilots,
-twice the undisturbed search time. One case slips the quadrant in mid-stream
-and requires the same checks again after a second such interval. Two more
-cases feed random data without pilots and a single repeated symbol, and no
-flag and no lock may appear. Another case restarts the unit on an idle cycle
-with the spacing register below its minimum. No flag may follow in the next
-block, and the grid must be found again from the new origin. The last three
-cases slip the quadrant by +1 and -1 on each input and allow wrong symbols
-only from the slip up to its first pilot, repeat this with differential
-encoding and allow one wrong symbol per slip, and delay Y by one or two
-symbols either way, with and without exchanged tributaries, and require the
-pilots of both outputs on the same lanes.
+``make sim-pilot_sync`` and ``make sim-pilot_sync96`` check the unit against
+the transmitted stream itself, through a quadrant rotation, an optional
+tributary swap, noise and idle cycles. Once both outputs are locked, every
+flag must sit on a transmitted pilot, every pilot must be flagged and every
+hard decision must equal the bit sent on that output's own tributary. Lock
+must come within ``2 * ((10 + L) + (5 + max(L, 6)))`` pilots. Wrong symbols
+are allowed only from a slip up to its first pilot, or one per slip with
+differential encoding. Random data without pilots and a single repeated
+symbol must give no flag and no lock, and a restart on an idle cycle with the
+spacing below its minimum must give no flag in the next block. With Y delayed
+by one or two symbols either way, the pilots of both outputs must leave on
+the same lanes.
