@@ -185,8 +185,7 @@ DD-LMS:
 
 Where a rule does not say that n is kept, a change of phase, a seed and a
 restart set n and run to zero. With ``conv_count = 0`` and
-``corr_thresh = 0`` a QPSK start-up is the fixed-length sequence of earlier
-builds.
+``corr_thresh = 0`` a QPSK start-up has a fixed length.
 
 Seeding Y takes the X taps of this update, after their step, and replaces
 both Y filters:
@@ -207,11 +206,10 @@ xx and xy tap zero except
    h_xx[7] = 14189 + 0j                       (4 cos 30 degrees)
    h_xy[7] = 8192 * j^u,  u = (r - 1) mod 4   (8192, 8192j, -8192, -8192j)
 
-so that successive restarts try four different mixes of X and Y in the
-X output. At exactly 45 degree equal-power mixing the reset start sits on the
-CMA saddle. One of the four starts gives a power ratio of at least 6 dB
-between the two polarizations in the X output, whatever their relative
-phase.
+so that successive restarts try four mixes of X and Y in the X output. One
+of the four gives a power ratio of at least 6 dB between the polarizations in
+the X output, whatever their relative phase, while the reset start sits on
+the CMA saddle at exactly 45 degree equal-power mixing.
 
 Dispersion test
 ---------------
@@ -230,15 +228,11 @@ and the block dispersion ``S`` is the sum of the 32 terms (21 bits). The
 modulation of a block is the ``mod`` in force for its epoch at the filters
 (see Configuration). The window dispersion of an update is
 ``D = (S1 + S2 + S3 + S4) >> 7`` over its four participating blocks. D is
-16384 for a mean of ``((|X|^2 - R) / 2^19)^2`` of 1.0, so D / 16384 is the
-usual normalized CM dispersion.
+16384 for a mean of ``((|X|^2 - R) / 2^19)^2`` of 1.0.
 
-At the gain that CMA settles on, the dispersion is
-``1 - (E|X|^2)^2 / E|X|^4`` scaled by ``(R / 2^19)^2``. A QPSK output that has
-separated one polarization, with noise at SNR s, gives
-``1 - (1 + 1/s)^2 / (1 + 4/s + 2/s^2)``, which is 0.15 at 10 dB and 0.04 at
-17 dB. The 45 degree saddle gives at least 1/3. Without noise, 16QAM gives
-0.42 separated and 0.69 on the saddle.
+A separated QPSK output gives a normalized dispersion of 0.15 at 10 dB SNR
+and 0.04 at 17 dB, and the 45 degree saddle gives at least 1/3. Without
+noise, 16QAM gives 0.42 separated and 0.69 on the saddle.
 
 Correlation test
 ----------------
@@ -261,11 +255,8 @@ which is the complex sum of ``q(X_j) * conj(q(Y_j+d))``. Each lies in
 
    M = max over d of  |sum A_d| + |sum B_d|
 
-Every symbol pair contributes exactly 2 to ``|A| + |B|`` when the decisions of
-the two outputs are equal up to a quarter turn, so M is 192 when Y carries X's
-polarization at a lag of up to 3 symbols, at any phase, and about 22 when the
-two are independent. The test is ``65536 * M > 192 * corr_thresh``, that is a
-correlation of ``M / 192`` above ``corr_thresh / 65536``.
+M is 192 when Y carries the polarization of X at a lag of up to 3 symbols,
+at any phase, and about 22 when the two are independent.
 
 Gradient and update
 -------------------
@@ -276,10 +267,8 @@ on ``err_*_i`` in cycle E belongs to the input block that was on ``x_i`` in
 cycle ``E - PAIR``, where ``PAIR = D_RET + LAT_EQ`` comes from ``svl_pkg``
 (56 with ``D_RET`` = 46). The delay line is 64 words deep, so ``PAIR`` must not
 exceed 64 and ``D_RET`` must not exceed 54. A parameter check stops the
-simulation at its start on a larger value. The line is written every cycle, the word of the block on the input port
-in cycle t is written at the end of cycle t + 1 and read at the end of cycle
-t + PAIR. Error and input therefore pair up
-whatever idle cycles lie between.
+simulation at its start on a larger value. The line is written every cycle,
+so error and input pair up whatever idle cycles lie between.
 
 For an error block with phase ``c``, ``err_x_i[i]`` is the error ``e`` of
 X symbol ``j = 4i + c`` and ``err_y_i[i]`` that of Y symbol j. The block
@@ -302,8 +291,7 @@ completes the window and triggers the update of every adapted filter:
    h.re = sat16(h.re + rnd(G.re, s))     h.im = sat16(h.im + rnd(G.im, s))
 
 where ``rnd(v, 0) = v`` and s is the step of the phase in which the window was
-gathered. The error ``e`` is "wanted minus actual", so this is
-``h += mu * sum(e * conj(x))``.
+gathered.
 
 Windows, updates and the sequence are decided in the order of the error
 blocks, and the update is put into the filters at a fixed count of valid input
@@ -353,10 +341,8 @@ filters (xx and xy):
    e_f[k] = (h_f[k].re^2 + h_f[k].im^2) >> 16          f = xx, xy
    centroid = sat16(sum over k = 0..14 of  (k - 7) * (e_xx[k] + e_xy[k]))
 
-The reset centre tap gives ``e = 4096``, so a centroid of 4096 means the
-energy of a unit-gain X filter has moved one tap (T/2) towards the older
-samples. A positive centroid means the X filters weight older samples than the
-centre tap. If the set entered the filters for the input block of cycle U,
+A centroid of 4096 means that the energy of a unit-gain X filter has moved
+one tap (T/2) towards the older samples. If the set entered the filters for the input block of cycle U,
 ``centroid_o`` takes the new value and ``centroid_valid_o`` is high in cycle
 U + 7. ``centroid_o`` holds its value between pulses and is zero after reset
 and restart, which produce no pulse. A centroid still in its pipeline at a
@@ -395,44 +381,9 @@ many cycles (the loss-of-signal response does this). Every such cycle acts as a
 restart, so the unit leaves with the block of the last high cycle as its first
 block.
 
-Register k of the filter pipeline holds block t in cycle t + k:
-
-.. list-table::
-   :header-rows: 1
-
-   * - register
-     - content
-   * - R1
-     - window, sideband (the delay line is written from it)
-   * - R2
-     - window and taps of the block, sample sums ``xr + xi``
-   * - R3
-     - shared partial products ``k = hr * (xr + xi) + 128``, tap sums
-       ``hr + hi`` and ``hi - hr``, samples of the block
-   * - R4
-     - rounded complex products ``k - xi * (hr + hi)`` and
-       ``k + xr * (hi - hr)``
-   * - R5, R6
-     - adder tree, two levels per stage
-   * - R7
-     - rounding and saturation to 12 bits
-   * - R8 to R10
-     - delay to the output port
-
-Each output is filtered in lane groups of 16 symbols, and every group holds
-its own copy of the window slice and taps it reads. R2 and R3 hold a copy of
-the sample sum and of the sample for every product.
-
-The block statistics (dispersion and correlation) are formed from R7 and join
-the block's tag before its error returns.
-
-The gradient pipeline holds the error block of cycle E in: E + 1 error and
-delay-line word, E + 2 selected samples, E + 3 real products (``e.re * x.re``,
-``e.im * x.im``, ``e.im * x.re`` and ``-e.re * x.im``), E + 4 to E + 6 adder
-tree, E + 7 window sum, E + 8 rounded step. The sequence is decided in cycle
-E + 6. The new tap set is formed in cycle E + 8 from the base registered in
-E + 7, and is either loaded into the filters at the end of that cycle or waits
-for its block.
+The sequence is decided in cycle E + 6 of the completing error block of
+cycle E. The new tap set is formed in cycle E + 8 and is either loaded into
+the filters at the end of that cycle or waits for its block.
 
 Configuration
 -------------
@@ -489,55 +440,20 @@ and that block already uses it. The reset value is ``MOD_QPSK``.
      - 256
      - RDE updates before DD-LMS (16QAM)
 
-The reset values are chosen as follows.
-
-- ``conv_thresh`` of 0.25 lies between a separated QPSK output at 10 dB SNR
-  (0.15) and the saddle (0.33 or more). For 16QAM the bring-up turns the
-  test off with ``conv_count`` 0 and keeps ``conv_thresh`` at its reset
-  value, because at the SNR of the BER setting a separated 16QAM output does
-  not lie reliably below the saddle (Bring-up in ``doc/interface.rst``).
-- ``conv_count`` of 8 asks for eight windows in a row, 1024 measured
-  symbols, so a mixed output that crosses the threshold by chance does not end
-  the phase.
-- ``cma_x_updates`` of 256 is several times the 40 to 100 updates in which
-  X-only CMA separates a polarization at the reset step, so a restart only
-  follows a real failure to leave the saddle.
-- ``corr_thresh`` of 0.5 puts the limit at M = 96, half the 192 of a copy.
-  For two independent outputs ``|A_d| + |B_d|`` has a mean of 22 and a
-  standard deviation of 12, so the limit is six standard deviations away.
-- ``mu_rde_shift`` is one step finer than CMA to lower the misadjustment on the
-  inner ring of 16QAM, where the three rings lie close together.
-- ``rde_updates`` of 256 matches the joint CMA length, so 16QAM reaches
-  DD-LMS with the taps settled on the rings.
+For 16QAM the bring-up turns the dispersion test off with ``conv_count`` 0,
+because at the SNR of the BER setting a separated 16QAM output does not lie
+reliably below the saddle (Interface specification, Bring-up). ``conv_count``
+of 8 asks for eight windows in a row, 1024 measured symbols.
+``corr_thresh`` of 0.5 puts the limit at M = 96, six standard deviations
+above the mean of two independent outputs.
 
 Errors
 ------
 
-``svl_cpr`` forms every error in the equalizer output frame from the symbol
-``y`` after the FOE rotation and the modulus ``|x|^2`` of the equalizer output
-symbol. The ring of a block comes from ``mod`` of the block's epoch in
-``svl_cpr``, so a QPSK to 16QAM change switches the error on the first block of
+The errors are those of svl_cpr (Equalizer error), formed in the equalizer
+output frame. The format of a block comes from ``mod`` of its epoch in
+svl_cpr, so a QPSK to 16QAM change switches the error on the first block of
 the new epoch.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``side_o.mode``
-     - QPSK block
-     - 16QAM block
-   * - ``ERR_CMA``
-     - ``y * (2^19 - |x|^2)``
-     - ``y * (692221 - |x|^2)``
-   * - ``ERR_RDE``
-     - as ``ERR_CMA``
-     - ``y * (R_k - |x|^2)``, ``R_k`` the nearest ring
-   * - ``ERR_DD``
-     - QPSK decision minus ``y``
-     - 16QAM decision minus ``y``
-
-The 16QAM rings are ``R_k`` = 104882, 524410 and 943938 (2, 10 and 18
-``SYM_QAM_D^2``), chosen by ``|x|^2`` against 314646 and 734174. The exact
-rounding and the decision rules are those of the ``svl_cpr`` spec.
 
 Status
 ------
@@ -583,8 +499,8 @@ Assertions
 Tests
 -----
 
-The bit-true unit testbench is written from this document. Beside it, a
-closed-loop test checks that the adaptation converges, against the transmitted
+``make sim-eq`` and ``make sim-eq96`` compare the unit bit-true with the
+model. A closed-loop test checks that the adaptation converges, against the transmitted
 symbols. The testbench forms the CMA and DD errors as ``svl_cpr`` would, with
 no carrier offset, and returns them ``D_RET`` cycles after each output block.
 The channel is DP-QPSK at two samples per symbol with linear midpoints, rotated
@@ -620,12 +536,12 @@ shifts 11 and 12, ``cma_x_updates`` and ``cma_xy_updates`` of 60, the reset
 thresholds). All 20 seeds (200 to 219) recover both polarizations, each on its
 own output, with a correlation of 0.998 or more. Every seed leaves the saddle
 through an X restart, 16 after one and 4 after two. The RTL runs seeds 200,
-208 and 212 bit-exact with the model.
+208 and 212 bit-exact with the model, and ``make sim-eq45_sweep`` (outside
+CI) runs all twenty on the RTL.
 
-``make sim-eq96_seeds`` runs seeds 73 to 77 on the large build, bit-exact with
-the model, with rotations of 1.6, 88.0, 55.0, 63.9 and 47.1 degrees. The
-large build needs finer steps than the small one, because every update sums
-the errors of P symbols while the gradient delay stays at 16 updates.
+``make sim-eq96_seeds`` (outside CI) runs seeds 73 to 77 on the large build,
+bit-exact with the model, with rotations of 1.6, 88.0, 55.0, 63.9 and 47.1
+degrees.
 
 .. list-table::
    :header-rows: 1
@@ -642,9 +558,5 @@ the errors of P symbols while the gradient delay stays at 16 updates.
      - 4000 blocks, every field at the large build's reset value
      - all five pass, SNR 26.8 dB or more, dispersion 0.0042 or less
 
-At the small build's shift of 12 the X-only and joint CMA ring through the
-gradient delay at P = 96, and even seed 73 (a 1.6 degree mix) ended with both
-outputs on one polarization (X SNR 10.7 dB, dispersion 0.37). The large
-build's reset steps are therefore one shift finer (``mu_cma_shift`` and
-``mu_dd_shift`` 13, ``mu_rde_shift`` 14). ``make sim-verilator-eq96_seeds``
-gave the same results for ``test_convergence_seeds``.
+The large build takes reset steps one shift finer than the small build,
+because at a shift of 12 its CMA phases ring through the gradient delay.
