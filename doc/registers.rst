@@ -45,7 +45,7 @@ Coefficient window
 
 Word k of the window (byte address ``0x400 + 4k``, k < N) is coefficient k of
 the inactive bank, real part in bits 31:16 and imaginary part in bits 15:0 (the
-format of ``doc/units/svl_cd.rst``). Reads return the inactive bank. A read of
+coefficient format of the svl_cd specification). Reads return the inactive bank. A read of
 an index at or above N returns zero without an error, and a write there is
 refused with ``pslverr_o``. N is 128
 in the small build and 256 in the large build. Both banks are zero after reset.
@@ -138,7 +138,7 @@ is also set in ``IRQ_ENABLE``, one cycle after the status bit.
      - pilot lock of either polarization was lost after the link came up. The
        source is armed per polarization by a lock held once the equalizer has
        been in the last phase of its sequence for 255 cycles, and disarmed by
-       every start (``doc/units/svl_pilot.rst``)
+       every start (svl_pilot specification, Loss of lock seen by software)
    * - 2
      - TL_LOSS
      - the timing loop left lock
@@ -211,7 +211,7 @@ Register map
      - MODE
      - RW
      - 0
-     - modulation 1:0 (0 QPSK, 1 16QAM)
+     - modulation 0 (0 QPSK, 1 16QAM)
    * - 0x044
      - FE_DESKEW
      - RW
@@ -541,7 +541,7 @@ estimator on, V&V off and the DPLL on.
      - TIMEOUT 1024 (small) or 384 (large)
 
 The meaning and scale of each configuration and status field is given in the
-specification of its unit under ``doc/units/``.
+specification of its unit.
 
 The status registers from 0x100 to 0x160 hold the values captured by the last
 snapshot and are zero until the first one.
