@@ -3,7 +3,7 @@ Interface specification
 
 This document specifies what is seen at the ports and registers of
 ``svl_top``. It is written to be verified from: every number a testbench needs
-is given here or in the unit specifications under ``doc/units/``.
+is given here or in the unit specifications.
 
 Ports
 -----
@@ -130,8 +130,8 @@ differences of successive pilots are invariant to a common rotation of the
 constellation, and their parity follows the same recurrence, which makes the
 first search stage rotation invariant. The recurrence has three terms, so a
 rotation by 90, 180 or 270 degrees turns a valid pilot sequence into one that
-fails the recurrence on the bits themselves. The search is specified in
-``doc/units/svl_pilot.rst``.
+fails the recurrence on the bits themselves. The search is specified in the
+svl_pilot specification.
 
 Reset and relock
 ----------------
@@ -149,8 +149,8 @@ output FIFO, so the latency is the same before and after. Data keeps flowing
 and is wrong until the loops have locked again. Loss of signal holds the same
 restart for as long as it lasts, as described below. A timing loop that has
 gone ``TL_ACQ.TIMEOUT`` blocks without timing lock restarts itself and every
-loop behind the EB in the same way, with no register access
-(``doc/units/svl_tloop.rst``). This holds during acquisition and after a lock
+loop behind the EB in the same way, with no register access (svl_tloop
+specification, Acquisition time-out). This holds during acquisition and after a lock
 that was lost without LOS, so software need not relock on the loss of timing
 lock. A shorter loss of lock only raises the interrupt. The AGC and DC loops of
 the front end are not restarted by it.
@@ -161,7 +161,7 @@ Bring-up
 Every field comes out of reset at a value that suits QPSK, with the CD unit
 in bypass. Software brings the link up with these writes, in this order:
 
-#. The band-limited CD coefficient set of ``doc/units/svl_cd.rst``
+#. The band-limited CD coefficient set of the svl_cd specification
    (Coefficients) into the coefficient window (the inactive bank), then
    ``CD_CTRL`` 0 to leave bypass. On a link without dispersion both can be
    left out.
@@ -213,8 +213,8 @@ We keep the 16QAM values for these reasons:
   at 19.4 dB then takes 313 to 476 blocks instead of 140 to 358
   (``make cpr-gate-qam``).
 - Shorter blind phases (128 X-only and joint CMA updates and 64 RDE updates)
-  leave seed 5 of the BER scenario with an unusable equalizer, as the
-  findings of ``doc/test_plan.rst`` show.
+  left seed 5 of ``make startup-16qam`` with an unusable equalizer.
+  ``make startup-16qam-short`` runs that seed in CI.
 
 We check the bring-up from reset with the channel at one SNR from the first
 block, with no acquisition phase at a higher SNR. The model runs take the BER
@@ -243,9 +243,7 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - 30 dB
      - 1 to 20
      - 20 of 20 usable with the bring-up writes above (decision SNR 24.03
-       to 24.48 dB, no bit error, first lock by cycle 1,870). With the whole-band set 19 were usable at
-       the placeholder aid settings (decision SNR 21.75 to 22.33 dB), and
-       seed 16 slipped
+       to 24.48 dB, no bit error, first lock by cycle 1,870)
    * - ``sim-top_qam_seeds``
      - P = 32, RTL
      - 30 dB
@@ -257,36 +255,27 @@ The RTL test asks for lock within 8,000 cycles of the commit and then for
      - 30 dB
      - 1 to 5
      - 5 of 5 usable (decision SNR 24.81 to 25.11 dB, no bit error,
-       DD-LMS from cycle 3,558). With the whole-band set 4 of 5 were usable,
-       and seed 3 found pilot lock only at cycle 4,238
+       DD-LMS from cycle 3,558)
    * - ``startup-ber-qpsk``
      - P = 32, chain model
      - 11.4 dB
      - 1 to 5
      - 5 of 5 usable (decision SNR 11.32 to 11.39 dB, BER 1.5e-4 to
-       2.9e-4, first lock by cycle 1,846). With the whole-band set 4 of 5
-       were usable. Seed 3 then found pilot lock only at cycle 3,885 of
-       4,000, after a timing time-out at cycle 1,193
+       2.9e-4, first lock by cycle 1,846)
    * - ``startup-ber-16qam``
      - P = 32, chain model
      - 19.4 dB
      - 1 to 5
      - 5 of 5 usable with the bring-up writes above (decision SNR 18.28 to
-       18.41 dB, BER 1.1e-4 to 1.9e-4, first lock by cycle 1,962). With the
-       whole-band set 2 of 5 were usable at ``AID_SHIFT`` 3 and 5 of 5 at
-       ``AID_SHIFT`` 4
+       18.41 dB, BER 1.1e-4 to 1.9e-4, first lock by cycle 1,962)
 
 Every run includes the CPR frequency aid and the timing acquisition time-out.
 The small build's 16QAM runs take the bring-up values of ``CPR_REOPEN`` and
-``CPR_AID``, and the other runs the reset values. The one exception is the
-whole-band figure of ``startup-16qam``, which took the aid at AID_SHIFT 4,
-AID_THRESH 64 and NOLOCK_BLOCKS 0. ``startup-16qam-short`` runs seed 5 of ``startup-16qam`` in
-CI.
+``CPR_AID``, and the other runs the reset values.
 
-The runs at 11.4 dB and 19.4 dB were placed at the SNR of BER 1e-3 with the
-whole-band set. With the band-limited set the chain model reaches BER 1e-3 at
-10.36 dB (QPSK, ``make ber-sweep``) and 17.72 dB (16QAM,
-``make ber-sweep-16qam``), so these runs now lie 1.0 dB and 1.7 dB above it.
+The chain model reaches BER 1e-3 at 10.36 dB (QPSK, ``make ber-sweep``) and
+17.72 dB (16QAM, ``make ber-sweep-16qam``), so the runs at 11.4 dB and
+19.4 dB lie 1.0 dB and 1.7 dB above it.
 
 Loss of signal
 --------------
@@ -294,7 +283,7 @@ Loss of signal
 The front end raises loss of signal (LOS) when the block power has stayed
 below ``FE_LOS.LOS_LOW`` for ``FE_LOS_HOLD`` blocks, and clears it once the
 power rises above ``FE_LOS.LOS_HIGH``. The power scale and the exact rule are
-given in ``doc/units/svl_fe.rst``.
+given in the svl_fe specification.
 
 While LOS is set the timing loop, the equalizer, the frequency offset
 estimator, the carrier recovery, the pilot search and the demapper noise
@@ -350,8 +339,7 @@ every lock bit set (``make cpr-event``).
 A start and the no-lock clear also clear the carrier frequency. A loss of
 pilot lock keeps it, because the loop that lost the pilots is usually off by
 a frequency step only, which the aid then pulls in from where it stands.
-``doc/units/svl_cpr.rst`` gives the rules and ``doc/registers.rst`` the reset
-values.
+The svl_cpr specification gives the rules and Registers the reset values.
 
 Seen at the ports, when the pilot lock of a polarization (``SNAP_PILOT``)
 falls while its carrier lock is set:
@@ -449,7 +437,7 @@ below hold on an established link: timing and both pilot searches locked, the
 equalizer in DD-LMS, and 1,000 cycles or more since the last of these was
 reached. They assume the reset values of ``DEMAP_CTRL``, ``TL_CTRL`` and
 ``FOE_CTRL`` for QPSK, the bring-up values for 16QAM, and the impairments of
-the BER scenario (``doc/test_plan.rst``): 4.0 T^2 of dispersion, a quarter
+the BER setting (Test plan, Top-level set-up): 4.0 T^2 of dispersion, a quarter
 symbol of DGD with random rotation and PSP, and a linewidth of 2e-5/T (QPSK)
 or 5e-6/T (16QAM).
 
@@ -484,7 +472,7 @@ error at the pilot unit's output, with one complex gain per polarization
 fitted over the interval (the least-squares gain against the transmitted
 symbols). The bounds on R follow from the definitions:
 
-- The monitor arithmetic (``doc/registers.rst``) is within 0.27 dB of
+- The monitor arithmetic (Registers, Monitor) is within 0.27 dB of
   ``10 log10(S/N)``. The five-bit mantissa of each logarithm costs up to
   0.14 dB and the final rounding to 0.25 dB steps 0.125 dB.
 - The noise estimate takes the error against the decision at nominal
@@ -507,15 +495,13 @@ locked, and its noise comes from the proportional-integral loop at the reset
 gains. The integrator is clamped to 0 to 2^24, so rates faster than nominal
 read 0 and the reading ends at about 3,900 ppm.
 
-These bounds were checked on the bit-true chain model with
-``make monitor-accuracy``, which runs the points in the table below and fails
-on any reading outside them. The loops acquire at 16 dB (QPSK) or 24 dB
-(16QAM) for the first half of each run, and the last 1,500 cycles are read,
-every 50 cycles for the SNR and every cycle for the other two. The run used
-the carrier recovery model without the frequency aid. A run with the aid at
-placeholder settings (AID_THRESH 64) did not hold pilot lock at the QPSK
-points of 10 and 11.4 dB, and the readings with the aid at its reset values
-have not been judged.
+``make monitor-accuracy`` checks these bounds on the bit-true chain model at
+the points below and fails on any reading outside them. The loops acquire at
+16 dB (QPSK) or 24 dB (16QAM) for the first half of each run, and the last
+1,500 cycles are read, every 50 cycles for the SNR and every cycle for the
+other two. With the frequency aid at its reset values the readings meet the
+bounds at six of the seven points. At the QPSK point of 10.0 dB the SNR
+reading lies -1.23 to +1.02 dB from R, outside the bounds.
 
 .. list-table::
    :header-rows: 1
@@ -523,62 +509,27 @@ have not been judged.
    * - format, P
      - Es/N0
      - rate, offset
-     - R (X, Y)
-     - SNR reading minus R
-     - offset error
-     - rate error
    * - QPSK, 32
      - 10.0 dB
      - 100 ppm, -0.02/T
-     - 8.80, 8.79 dB
-     - -0.55 to +0.96 dB
-     - 0.00217/T
-     - 5.85 ppm
    * - QPSK, 32
      - 11.4 dB
      - 300 ppm, 0.001/T
-     - 10.45, 10.39 dB
-     - -0.45 to +0.61 dB
-     - 0.00120/T
-     - 6.11 ppm
    * - QPSK, 32
      - 14.0 dB
      - 500 ppm, 0.1/T
-     - 12.65, 12.67 dB
-     - -0.17 to +0.35 dB
-     - 0.00077/T
-     - 5.23 ppm
    * - QPSK, 32
      - 16.0 dB
      - 300 ppm, 0.001/T
-     - 14.38, 14.42 dB
-     - -0.38 to +0.37 dB
-     - 0.00043/T
-     - 4.08 ppm
    * - 16QAM, 32
      - 19.4 dB
      - 300 ppm, 0.001/T
-     - 17.00, 17.07 dB
-     - -0.25 to +0.43 dB
-     - 0.00050/T
-     - 4.67 ppm
    * - 16QAM, 32
      - 24.0 dB
      - 500 ppm, 0.01/T
-     - 20.16, 20.17 dB
-     - -0.66 to +0.34 dB
-     - 0.00047/T
-     - 4.18 ppm
    * - QPSK, 96
      - 13.0 dB
      - 500 ppm, 0.05/T
-     - 12.02, 12.03 dB
-     - -0.28 to +0.23 dB
-     - 0.00035/T
-     - 0.97 ppm
-
-At 10 dB the upper end of the SNR reading (+0.96 dB above R) lies within
-``10 log10(1 + R) + 0.75`` dB, as the gain term predicts.
 
 Interface timing
 ----------------
@@ -591,4 +542,4 @@ rules: ``tdata`` and ``tuser`` are stable while ``tvalid`` is high and
 Register map
 ------------
 
-The register map is specified in ``doc/registers.rst``.
+The register map is specified in Registers.
