@@ -53,7 +53,8 @@ Conventions
   ``(v + 2^(s-1)) >>> s`` with an arithmetic shift. Saturation clamps to the
   destination range ``[-2^(W-1), 2^(W-1) - 1]``.
 - The nominal QPSK symbol at the equalizer output has components of
-  +/-``SYM_ONE`` = 512. 16QAM levels are +/-256 and +/-768.
+  +/-``SYM_ONE`` = 512. 16QAM levels are +/-``SYM_QAM_D`` and
+  +/-3 ``SYM_QAM_D`` (229 and 687), which keeps the QPSK mean power.
 
 Block sideband
 --------------
@@ -109,8 +110,8 @@ Two other events restart part of the chain in the same way:
   relock pulse.
 - A timing acquisition time-out (``TL_ACQ``) restarts the equalizer, the
   estimator, the carrier recovery, the pilot search and the demapper as a
-  relock does, while the timing loop starts its own acquisition again
-  (``doc/units/svl_tloop.rst``).
+  relock does, while the timing loop starts its own acquisition again (svl_tloop
+  specification, Acquisition time-out).
 
 Unit boundaries
 ---------------
