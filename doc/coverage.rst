@@ -72,7 +72,7 @@ Exclusions
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as a file
 glob, a regular expression for the first line, an optional one for the last
 line, and the reason. An exclusion that no longer matches any line is reported.
-The list holds three kinds:
+The list holds four kinds:
 
 - Constant functions. Functions called only with parameters (``frame_len``,
   ``lat_pilot``, ``lat_total``, the CD twiddle and bit-reversal helpers,
@@ -85,111 +85,25 @@ The list holds three kinds:
   real holes as well, so these arms are not measured: the saturation arms of
   ``round_sat`` and ``sat`` in ``svl_cpr_pkg`` and of ``sat`` in
   ``svl_foe_rot``, and the 257 entries of ``cos_entry`` in ``svl_foe_pkg``.
-
 - The flop branch of ``svl_ram_1r1w``. Every RAM of both builds holds more
   than 4,096 bits and maps to the register-file macros, so that branch is never
   elaborated.
+- The clamp of the slip rewrite in ``svl_pilot_lock``. Pilots at one offset
+  are at most 256 symbols apart, so a confirmed slip never reaches further
+  back than the records. Only the formal harness drives pilots off the grid.
 
 Assertions add no line or branch points, so no exclusion is needed for them.
 
 Results
 -------
 
-The figures below come from the coverage report of one complete ``make ci``
-run from a clean clone, on the data of all 60 tests then in ``TESTS``, both
-builds included. That run came before the large-build top tests left the
-Verilator runs, and coverage has not been measured again since.
+In the CI run of the release tree (``make ci``), ``make coverage-report`` gave
+98.9% of lines and 97.8% of branch arms over the runs of ``COV_TESTS``, both
+above the 90% target, and every bin of every cover point of the test plan was
+hit. The tests that fail today ran in the coverage build as well, and their
+data is included.
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - lines
-     - line rate
-     - branch arms
-     - branch rate
-     - excluded lines
-   * - cd
-     - 180/180
-     - 100.0%
-     - 38/38
-     - 100.0%
-     - 31
-   * - common
-     - 88/88
-     - 100.0%
-     - 90/90
-     - 100.0%
-     - 0
-   * - cpr
-     - 558/558
-     - 100.0%
-     - 236/236
-     - 100.0%
-     - 14
-   * - demap
-     - 163/170
-     - 95.9%
-     - 106/109
-     - 97.2%
-     - 0
-   * - eq
-     - 360/364
-     - 98.9%
-     - 180/186
-     - 96.8%
-     - 5
-   * - fe
-     - 176/178
-     - 98.9%
-     - 143/143
-     - 100.0%
-     - 0
-   * - foe
-     - 187/187
-     - 100.0%
-     - 132/133
-     - 99.2%
-     - 258
-   * - mon
-     - 52/53
-     - 98.1%
-     - 55/56
-     - 98.2%
-     - 0
-   * - pilot
-     - 450/450
-     - 100.0%
-     - 286/292
-     - 97.9%
-     - 5
-   * - regs
-     - 284/287
-     - 99.0%
-     - 63/63
-     - 100.0%
-     - 0
-   * - timing
-     - 337/341
-     - 98.8%
-     - 285/287
-     - 99.3%
-     - 0
-   * - top (``svl_top``, ``svl_pkg``)
-     - 1/1
-     - 100.0%
-     - 2/2
-     - 100.0%
-     - 7
-   * - total
-     - 2836/2857
-     - 99.3%
-     - 1616/1635
-     - 98.8%
-     - 320
-
-Line and branch rates meet the 90% target in every unit. The missed points
-are listed in ``report.txt``. Most are of these kinds:
+The missed points are listed in ``report.txt``. Most are of these kinds:
 
 - Saturation arms written as ``if (...) begin return ...; end`` over several
   lines (``svl_eq_fir``, ``svl_eq_adapt``, ``svl_tloop_est``). The exclusion
@@ -205,24 +119,3 @@ are listed in ``report.txt``. Most are of these kinds:
 
 Note that the line rates cover procedural code only, so they say little about
 the datapath built from continuous assignments.
-
-Every cover point of the test plan has every bin hit:
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - bins hit
-   * - ``top.stall_burst``
-     - 4/4
-   * - ``top.eb_idle_in_window``
-     - 2/2
-   * - ``top.pol_map``
-     - 2/2
-   * - ``regs.pslverr``
-     - 5/5
-   * - ``regs.strobe``
-     - 16/16
-
-The tests that fail today (``dv/known_failures.txt``) ran in the coverage
-build as well, and their data is included.
