@@ -189,10 +189,8 @@ machine from SEARCH to VERIFY.
 The harness holds spacing, lock count and error limit constant after reset
 (they change only together with a restart in ``svl_pilot``), keeps spacing
 within 32 to 256, and keeps ``pos_i`` and ``found_off_i`` inside the grid. The
-quadrants, ``valid_i``, ``restart_i`` and ``found_i`` are free. Yosys does not
-take ``$onehot``, so ``make formal-pilot`` proves a copy of the unit in which
-the one call is spelled out as a power-of-two test. The target fails if the
-copy still holds the call.
+quadrants, ``valid_i``, ``restart_i`` and ``found_i`` are free. The proof
+reads the unit's own source, unchanged.
 
 Simulation of the checkers
 --------------------------
