@@ -1,7 +1,8 @@
 Mutants
 =======
 
-The mutants are deliberate test bugs. ``dv/mutants/table.tsv`` holds 30 of them,
+The mutants are deliberate one-line faults of the RTL that the tests must
+catch. ``dv/mutants/table.tsv`` holds 30 of them,
 drawn by ``dv/mutants/draw.py`` with shuf from a fixed random source, half on
 control lines and half on datapath lines, each with one fault from a fixed
 operator list. Lines inside a multi-line assertion are no candidates, because
@@ -27,9 +28,8 @@ or of a test lets a selected test pass on its mutant, the row fails, and the
 entry must then name another test that kills it.
 
 Thirteen rows left the table because the RTL they pointed at was rewritten
-(M01, M04, M06, M07, M08, M15, M18, M19, M20, M28, M29, M30 and M39, the last
-when the acquisition time-out reworked the restart of ``svl_tloop``). They are
-kept in ``dv/mutants/retired.tsv``, their ids are not reused, and later draws
+(M01, M04, M06, M07, M08, M15, M18, M19, M20, M28, M29, M30 and M39). They
+are kept in ``dv/mutants/retired.tsv``, their ids are not reused, and later draws
 added M31 to M42 and M43 to bring the table back to 30. A row may name
 another unit test than the one of its file. M37 names ``tlock_window``, a
 test of the timing group written for it. Rows drawn before the change of the
@@ -148,7 +148,8 @@ Measured with ``make mutants`` and ``make mutants-equiv``.
    * - surviving
      - none
 
-Six rows survived the earlier runs. Their outcome is as follows.
+Six rows survived their unit tests when first run. Their outcome is as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -203,25 +204,8 @@ CPU time
 --------
 
 Measured with ``/usr/bin/time -v`` on the make targets, on a machine shared
-with other jobs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - target
-     - before
-     - now
-   * - ``make mutants``
-     - 553 s, every row running its whole module
-     - 111 s
-   * - ``make mutants-equiv``
-     - 224 s, M17 and M26 only
-     - 576 s
-   * - both
-     - 777 s
-     - 687 s
-
-``make mutants-equiv`` prints the CPU time of each row. The miters take 12 s
-(M38), 71 s (M31) and 266 s (M40), elaboration included
+with other jobs, ``make mutants`` took 111 s and ``make mutants-equiv`` 576 s
+of CPU time. ``make mutants-equiv`` prints the CPU time of each row. The
+miters take 12 s (M38), 71 s (M31) and 266 s (M40), elaboration included
 (``make formal-mutants``, 351 s in all). In M40 about 100 s of it is the
 elaboration of ``svl_pilot`` and the miter and the rest is the solver.
