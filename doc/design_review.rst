@@ -71,7 +71,7 @@ known issues.
      - medium
      - Compare-and-count form, A - P*psi' + 2^W*B, with A a cycle ahead and B a
        popcount of narrow compares.
-     - synthesis of the loop alone at P = 96 (doc/timing.rst)
+     - synthesis of the loop alone at P = 96 (Synthesis and timing)
    * - R6
      - An equalizer window of x[2j-14 .. 2j] puts tap 7 on a midpoint, so X
        converges on tap 6 or 8, Y lands on the other, and the outputs end one
@@ -137,9 +137,9 @@ known issues.
      - A pilot delay of ceil(256/P) + 3 leaves no cycle for an idle between
        pilots, and the latency table disagreed with the formula by one.
      - medium
-     - Delay ceil(256/P) + 4, since raised to ceil(256/P) + 6 so that a
-       slip reaches back a full pilot period at every spacing. Latency 137
-       cycles small and 132 large.
+     - Delay ceil(256/P) + 6, so that an idle fits and a slip reaches back a
+       full pilot period at every spacing. Latency 137 cycles small and 132
+       large.
      - ``make sim-top`` (latency per unit and in all against the
        LATENCY register); ``make sim-top96`` and ``make sim-top_gaps``
        (latency across relock, mode change and reset);
@@ -211,8 +211,8 @@ known issues.
      - l = 1 is kept in the small build. The newest integral step enters the
        next block's phase and lane sums as carry-save operands with no
        carry-propagate add between, and only older frequency terms are formed
-       a stage ahead. The CPR specification gives the integral path cycle by
-       cycle.
+       a stage ahead. The CPR specification states which block's integral
+       sum and frequency each step uses.
      - ``test_integral_impulse`` in ``make sim-cpr_aid`` and
        ``make sim-cpr_aid96`` (an error impulse in block b first moves the
        lane phases in block b+1 at l = 1 and b+2 at l = 2, bit for bit with
@@ -232,7 +232,7 @@ known issues.
        counted on the unit and on 120,000 symbols of the model, none
        allowed); ``make cpr-capture`` at the stated gains, at Kp = 2^-5 and
        in the large build; ``make cpr-aid`` (gate changes at 10 dB, where the
-       gate still opens again after lock in the small build, listed)
+       gate still opens again after lock in the small build)
    * - R21
      - Noise above the LOS threshold without a signal for about 1 ms. The aid
        random-walks the frequency over the whole range. A wrapped frequency
