@@ -91,27 +91,18 @@ response inside the signal band, tapered to zero outside it:
 D is the accumulated dispersion beta2*L in symbol periods squared (T^2), a the
 roll-off of the transmit pulse and d the far end's rate offset below the
 nominal rate (0 when it is not known). With a = 0.2 the set is flat to 0.605/T
-and zero from 0.635/T. The 0.005/T margin covers a rate offset of up to
-500 ppm with room to spare, and also a carrier offset of that size. A larger
-carrier offset moves the edge of the signal band into the taper. That case
-has not been measured, and the BER setting runs at 0.001/T.
+and zero from 0.635/T. A carrier offset beyond the 0.005/T margin moves the
+edge of the signal band into the taper, which has not been measured.
 
-In ADC samples, the compensation delays frequency f by ``4*pi*D*f``. A set
-serves D when that delay stays within +/-32 samples at every bin with a
-nonzero weight. The last such bin lies at 0.625/T for N = 128 and 0.633/T for
-N = 256, so the set serves up to 4.07 T^2 in the small build and 4.02 T^2 in
-the large build, over the whole 100 to 500 ppm range. The BER setting
-(4.0 T^2) is inside both.
-
-Note that the inverse over the whole ADC band (W = 1 everywhere) spans
-``8*pi*D`` samples and therefore fits the overlap only up to 2.5 T^2. Above
-that, noise outside the signal band wraps around the frame and lands on
-fixed output positions at both ends of every block. The unit test measures
-this at 4.0 T^2, 12 dB SNR and 300 ppm. It compares each output position with
-the same response applied to the whole stream in one transform, and a
-position fails when its error power exceeds a quarter of the channel noise
-(18 dB below the signal), which would cost it 1 dB of SNR. The table gives
-the worse polarization.
+The set keeps the response within +/-32 samples of the bulk delay up to
+4.07 T^2 in the small build and 4.02 T^2 in the large build, over the whole
+100 to 500 ppm range. The inverse over the whole ADC band (W = 1 everywhere)
+fits the overlap only up to 2.5 T^2. Above that, noise outside the signal
+band wraps around the frame onto fixed output positions at both ends of every
+block. The unit test measures this at 4.0 T^2, 12 dB SNR and 300 ppm against
+the same response applied to the whole stream in one transform. A position
+fails when its error power exceeds a quarter of the channel noise (18 dB below
+the signal). The table gives the worse polarization.
 
 .. list-table::
    :header-rows: 1
@@ -233,9 +224,8 @@ block) of one polarization:
    y[n] = w[bitrev(n)]
    out[i] = sat10(scale(y[64 + i], 6 + log2(N) - E))
 
-``scale(v, r)`` is ``rnd(v, r)`` for r >= 0 and ``v * 2^-r`` for r < 0. The
-constant 6 undoes the input shift and log2(N) the unnormalized inverse
-transform. Samples 0 to 63 of ``y`` are dropped.
+``scale(v, r)`` is ``rnd(v, r)`` for r >= 0 and ``v * 2^-r`` for r < 0.
+Samples 0 to 63 of ``y`` are dropped.
 
 Pipeline
 --------
@@ -275,9 +265,8 @@ Precision
 
 The target is an SQNR of 35 dB or better against a floating-point overlap-save
 by ``numpy.fft`` with the same coefficients, for random, low-level and
-dispersed inputs in both builds. The reference keeps full precision, so the
-10-bit output rounding counts against the design. The table gives the worse
-polarization of each class.
+dispersed inputs in both builds. The reference keeps full precision. The
+table gives the worse polarization of each class.
 
 .. list-table::
    :header-rows: 1
@@ -294,9 +283,6 @@ polarization of each class.
    * - dispersed QPSK
      - 52.5 dB
      - 52.7 dB
-
-At low level the output rounding dominates, because the output keeps the
-scale of the input.
 
 Assertions
 ----------
