@@ -42,7 +42,7 @@ Ports
      - ``side_t``
      - valid and epoch of the input block
    * - ``m_axis_*``
-     - see ``doc/interface.rst``
+     - see the Interface specification
      - AXI4-Stream master
    * - ``out_epoch_o``
      - 1
@@ -125,8 +125,7 @@ place of the error power:
 
 G is 28 bits unsigned with 4 fraction bits and starts at ``G0 = 2^23``, the
 nominal QPSK power ``2 * 512^2``, after reset and restart. It is only
-reported and does not scale the LLRs, so it carries fewer fraction bits than
-N to keep its update within one cycle.
+reported and does not scale the LLRs.
 
 Reciprocal
 ----------
@@ -277,7 +276,7 @@ Testbenches
 -----------
 
 Besides the bit-true unit test against the transaction model, the targets
-``sim-demap_scale`` and ``sim-demap_scale96`` compare the LLRs
+``make sim-demap_scale`` and ``make sim-demap_scale96`` compare the LLRs
 with the floating-point value ``4 * 512 * v / sigma^2`` for the true noise
 variance of the stimulus, at about 12.6 dB and 8.2 dB SNR with
 ``noise_shift`` = 5. After 200 blocks of settling every LLR must lie within
