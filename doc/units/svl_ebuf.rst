@@ -80,12 +80,9 @@ Reset values are ``fill = 0``, ``wr = rd = 0``, ``out_valid = 0`` and
 Fill and idle pattern
 ---------------------
 
-The fill stays in [0, 4P), because before the write ``rem`` is below 2P and
-``n`` is at most 2P. Once the first block has been emitted, and as long as
-every input block is valid, the fill after each cycle is at least 2P-1. An
-idle can then only occur at a fill of exactly 2P-1, which leaves at least
-4P-2 after the write. It takes at least 2P-1 further skip blocks, one per
-cycle at most, to bring the fill back to 2P-1. Consequently:
+The fill stays in [0, 4P). Once the first block has been emitted, and as long
+as every input block is valid, the fill after each cycle is at least 2P-1,
+and an idle can only occur at a fill of exactly 2P-1. Consequently:
 
 - no two idles are adjacent,
 - two idles are at least 2P cycles apart,
@@ -95,8 +92,7 @@ Before the first emission, and after an invalid input block, idles can be
 adjacent. The front end only drops valid while it fills after reset.
 
 ``parity_o`` is the parity of the stream position, within a 2P output block,
-of the next sample to be written, because 2P is even and output blocks are
-cut from the stream at multiples of 2P.
+of the next sample to be written.
 
 Counters
 --------

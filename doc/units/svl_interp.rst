@@ -5,7 +5,8 @@ The interpolator resamples the CD output of both polarizations onto the
 far-end symbol grid at two samples per symbol. An NCO places 2P output
 positions per block, and 2P cubic Lagrange Farrow sections per polarization
 evaluate the stream at those positions. Because the far end is slower than
-P times the clock, roughly one block in 30 to 150 carries only 2P-1 outputs.
+P times the clock, roughly one block in 30 to 160 (small build) or 10 to 50
+(large build) carries only 2P-1 outputs.
 Such a block raises ``skip_o``, and the elastic buffer absorbs the difference.
 
 The unit has no configuration and no restart input. The timing loop drives the
@@ -98,11 +99,8 @@ With ``A = (2P-1)*d(t)`` and ``B = 2P*d(t)``, block t computes:
 The block then carries n = 2P-1 outputs, otherwise n = 2P, and ``next``
 equals ``T + n*(2^24 + d) - 2P*2^24``. After reset ``T = 0`` and ``d = 0``.
 
-T stays below 2^25 for any loaded value, because a skip block lowers T by up to
-one sample and a normal block only follows a block with
-``T + A < 2^24``. A loaded value of 1.0 or more therefore simply starts with a
-skip block. This is the range the timing loop uses when it moves the symbol
-centres by one sample.
+T stays below 2^25 for any loaded value. A loaded value of 1.0 or more starts
+with a skip block.
 
 Output positions
 ----------------
@@ -173,9 +171,8 @@ Pipeline
    * - t+8, t+9
      - scale by 1/6, round and saturate
 
-The NCO recursion is the only feedback path. It closes in one cycle with two
-26-bit adds in parallel, a compare on the top bits of ``s`` and a 2:1 select.
-``A`` and ``B`` are registered one cycle ahead from the clamped step.
+The NCO recursion is the only feedback path and closes in one cycle. ``A``
+and ``B`` are registered one cycle ahead from the clamped step.
 
 Assertions
 ----------
