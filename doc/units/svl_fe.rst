@@ -139,16 +139,11 @@ processes, the LOS thresholds included.
      - lost blocks in a row that raise LOS
      - 16
 
-The reset values are the register reset values. With 10-bit outputs an AGC
-target of 32768 (RMS 128 per component) leaves about 12 dB of headroom. At
-unity gain that target corresponds to an input power of 2048 ADC LSB^2 (RMS 32
-per lane). ``los_low`` sits 15 dB below that level and ``los_high`` 12 dB
-below, so an input has to fade by more than the AGC range of a normal link
-before LOS is raised, and the 3 dB between the thresholds keeps a marginal
-input from toggling the flag. Sixteen blocks are 1,024 samples per lane in the
-small build, which rides through a short burst of ADC clipping or a deep
-transient without raising the flag. ``iq_en`` is low after reset because IQ
-correction needs the AGC settled before it adapts, and software enables it.
+The reset values are the register reset values. At unity gain the AGC target
+of 32768 (RMS 128 per component) corresponds to an input power of 2048 ADC
+LSB^2 (RMS 32 per lane), and ``los_low`` and ``los_high`` sit 15 dB and 12 dB
+below that level. ``iq_en`` is low after reset because IQ correction needs the
+AGC settled before it adapts.
 
 Datapath
 --------
@@ -206,11 +201,10 @@ The update formed from block t is
 ``dc = sat16(dc + rnd(S, dc_shift + log2(M) - 6))`` when ``dc_en``, else
 ``dc = 0``
 
-so the loop gain is ``2^-dc_shift``. The subtraction of block t runs in cycle
-t + 4 and its update is written at the end of cycle t + 8, so block t uses an
-estimate that holds the updates of blocks up to t - 5 and no later. Because of
-this five-block delay, ``dc_shift`` below 2 can oscillate, and we use 2 or
-more.
+The subtraction of block t runs in cycle t + 4 and its update is written at
+the end of cycle t + 8, so block t uses an estimate that holds the updates of
+blocks up to t - 5 and no later. ``dc_shift`` must be 2 or more, or the loop
+can oscillate.
 
 IQ correction
 ^^^^^^^^^^^^^
@@ -234,8 +228,7 @@ For every sample, with ``I`` and ``Q`` the DC-removed real and imaginary parts
    Q' = sat11(rnd(gQ*Q + c*I, 14))        iq_en
    I' = I,  Q' = Q                        otherwise
 
-This is Q - rho*I (Gram-Schmidt) followed by separate I and Q gains. The
-products are formed in cycle t + 5 with the coefficients of cycle t + 5, which
+The products are formed in cycle t + 5 with the coefficients of cycle t + 5, which
 are computed from ``rho`` and ``amp`` as they stood in cycle t + 3.
 
 The estimates are driven by the AGC output ``y`` of the same polarization, so
@@ -252,11 +245,9 @@ samples of block t:
 When the block has ``iq_en`` low, the update sets both to 0 instead. The
 update of block t is written at the end of cycle t + 14, so block t is
 corrected with estimates that hold the updates of blocks up to t - 12 and no
-later. At the default AGC target, where each component carries 2^14 LSB^2, the
-loop gain of both estimates is ``2^-iq_shift``. It scales with
-``agc_target``. With the twelve-block delay, ``iq_shift`` of 4 or more is
-stable. A larger step also lets the noise of the 64-sample statistic through,
-so we use 6.
+later. At the default AGC target the loop gain of both estimates is
+``2^-iq_shift``, and it scales with ``agc_target``. ``iq_shift`` must be 4 or
+more.
 
 ``stat_o.iq_rho`` shows ``rho`` of each polarization as registered.
 
@@ -282,10 +273,9 @@ saturated output values. The update formed from block t is
 
 The product of block t is formed in cycle t + 7 and its update is written at
 the end of cycle t + 14, so block t uses a gain that holds the updates of blocks
-up to t - 8 and no later. Near unity gain and the default target the loop gain
-is about ``2^-(agc_shift+2)``, so ``agc_shift`` of 2 or more is stable with the
-eight-block delay. The loop gain is inversely proportional to ``g``, so a hot
-input that settles at a gain of 0.5 needs one more step of ``agc_shift``.
+up to t - 8 and no later. ``agc_shift`` must be 2 or more near unity gain,
+and one more for an input that settles at a gain of 0.5, because the loop gain
+is inversely proportional to ``g``.
 
 Block power and loss of signal
 ------------------------------
