@@ -130,9 +130,6 @@ The smoothed estimate ``est`` holds 4*dw with 16 fraction bits in 34 bits
 
 ``est`` is never re-wrapped to [-pi, pi), so window angles that wrap near
 +/-pi move it across the boundary instead of pulling it back through zero.
-Starting it from the complex average of the first four windows avoids the
-case where a single noisy first window near +/-1/(8T) wraps to the wrong sign
-and the unwrapped estimate settles 1/(4T) away from the true offset.
 
 Estimator states
 ----------------
@@ -190,9 +187,7 @@ Idle cycles therefore never change a result. The estimate pipeline holds block
 b, after valid block b + m has arrived, at these steps: m = 0 input register,
 1 differential products, 2 squares, 3 fourth powers, 4 to 7 adder tree, 8
 window sum, 9 and 10 normalization, 11 CORDIC start, 12 to 27 CORDIC (one
-iteration each), 28 angle, 29 ``est``, 30 ``dw_est``. The estimator works on
-the registered input block, and the CORDIC takes one iteration per stage
-because two iterations on 26 bits do not fit the clock.
+iteration each), 28 angle, 29 ``est``, 30 ``dw_est``.
 
 Restart in cycle R makes the input block of cycle R (or the first valid block
 after R) the first one with ``ph0 = 0`` and ``dw_est = 0``, and the first one
@@ -267,5 +262,5 @@ first 400 cycles is judged.
 The worst error is given. Both tests also pass on Verilator
 (``make sim-verilator-foe_offset``, ``make sim-verilator-foe_offset96``).
 
-Not run yet: the estimator behind a converging equalizer, which the top-level
-tests cover.
+No unit test runs the estimator behind a converging equalizer. The top-level
+tests run it there.
