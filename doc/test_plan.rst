@@ -402,8 +402,8 @@ Top-level tests
 Unit tests
 ----------
 
-Each unit test compares the RTL with its bit-true model in every cycle, with
-idle cycles, commits and a reset or restart in mid-traffic, and then checks
+Most unit tests compare the RTL with its bit-true model in every cycle, with
+idle cycles, commits and a reset or restart in mid-traffic, and then check
 the outcome against the transmitted data, numpy or the channel's truth. Most
 run in both builds, the large one as ``NAME96``.
 
@@ -570,8 +570,10 @@ These run outside CI, on the bit-true model unless stated.
    * - make target
      - runs
    * - ``timing-sweep``, ``timing-sweep96``
-     - the timing loop on the RTL over 200,000 symbols per point, 100 to
-       500 ppm, with and without timing jitter
+     - ``sim-timing_sweep`` and ``sim-timing_sweep96``: the timing loop on
+       the RTL over 200,000 symbols per point, 100 to 500 ppm, with and
+       without timing jitter, including the 75-point target grid of the
+       small build
    * - ``cpr-capture``, ``cpr-jitter``, ``cpr-aid``
      - DPLL capture, jitter penalty against the serial model and aid sweeps
    * - ``cpr-reach``, ``cpr-gate``, ``cpr-step``
