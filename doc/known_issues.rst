@@ -112,7 +112,9 @@ Carrier recovery
   costs 0.23 dB of extra peaking at P = 32 and Kp = 2^-5 in the float model
   (``make dpll-float``). The aid reaches the frequency five blocks after the
   block it measures, at 0.75 times its nominal gain in the large build.
-  Changing l between epochs uses one integral sum twice or skips one.
+  Changing l between epochs uses one integral sum twice or skips one. The
+  frequency can pass the +/-1/(8T) clamp by one integral step plus one aid
+  increment, and the next update then starts from the limit.
 
 Timing recovery
 ---------------
@@ -132,6 +134,10 @@ Timing recovery
   polarizations, without slope. The requirement asks for a quarter symbol.
 - The NCO step is at least 1, so a far end at or faster than the nominal rate
   sits on the zero clamp.
+- With the whole-band CD set at 4.0 T^2 the timing preload of QPSK seeds 1
+  and 3 at 11.4 dB missed (about 416 ppm for a 300 ppm channel), and they
+  locked only after the acquisition time-out. With the band-limited set no
+  seed of ``make acq-sweep`` restarts timing.
 - Timing acquisition needs the dispersion compensated. After reset the CD
   unit is in bypass, so on a dispersive link a relock must follow the first
   coefficient commit.
@@ -186,8 +192,9 @@ Synthesis and layout
   bottom-up build meets the clock on every row, with 22,065,851 cells and 208
   macros (``make synth P=96``). Sixteen of its rows were synthesized before
   the last change to ``svl_pkg``, which only the carrier recovery reads, and
-  were not run again. svl_eq at P = 96 is judged by its parts (Synthesis and
-  timing).
+  were not run again. The svl_tloop row predates the acquisition time-out,
+  and the new RTL gives +58.2 ps (``make synth-unit UNIT=svl_tloop P=96``).
+  svl_eq at P = 96 is judged by its parts (Synthesis and timing).
 - ``svl_fe``, ``svl_cd``, ``svl_eq`` and ``svl_cpr`` are laid out by their
   sub-modules, and the logic between the sub-modules has no passing layout
   (``make pnr``). ``svl_eq_fir`` is laid out at 4 symbols, and
