@@ -211,8 +211,8 @@ known issues.
      - l = 1 is kept in the small build. The newest integral step enters the
        next block's phase and lane sums as carry-save operands with no
        carry-propagate add between, and only older frequency terms are formed
-       a stage ahead. The CPR specification states which block's integral
-       sum and frequency each step uses.
+       a stage ahead. The CPR specification gives the integral path cycle by
+       cycle.
      - ``test_integral_impulse`` in ``make sim-cpr_aid`` and
        ``make sim-cpr_aid96`` (an error impulse in block b first moves the
        lane phases in block b+1 at l = 1 and b+2 at l = 2, bit for bit with

@@ -1,8 +1,8 @@
 Mutants
 =======
 
-The mutants are deliberate one-line faults of the RTL that the tests must
-catch. ``dv/mutants/table.tsv`` holds 30 of them,
+The mutants are deliberate test bugs, one-line faults of the RTL that the
+tests must catch. ``dv/mutants/table.tsv`` holds 30 of them,
 drawn by ``dv/mutants/draw.py`` with shuf from a fixed random source, half on
 control lines and half on datapath lines, each with one fault from a fixed
 operator list. Lines inside a multi-line assertion are no candidates, because

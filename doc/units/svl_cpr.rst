@@ -621,11 +621,76 @@ how many shifted operands a constant product takes.
      - 1 (L = 32)
      - 1 or 2 (L = 96 or 192)
 
-With l = 1 an integral sum ``D(b)`` first moves the lane phases of block
-b + 1 through ``m * u(b+1)`` (lane 0 not at all), then the start phase and the
-lane sums of block b + 2. With l = 2 every step is one block later. The aid
-measured on block b reaches block b + 5 with at most one idle cycle between
-valid blocks.
+Cycle c below starts from the registers of row c of the timing table and ends
+in those of row c + 1, so the loop cycle 30 starts from the low-bit sums and
+ends in the lane errors. The rows are those of block b. A register that feeds
+a whole block (the pair, ``f``, ``a``, ``psi``, ``delta`` and the Kp shift)
+is copied once per lane group, and each group reads its own copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - integral path
+   * - 27
+     - The ramp copies take ``g = (f(b-3) >> (F-24)) mod 2^40``. This is the
+       frequency of the loop cycle running in the same cycle when blocks b - 3
+       to b follow each other, else the stored frequency or the one before
+       it. Blocks 0 to 2 take ``g = 0``.
+   * - 28
+     - Lane low bits ``c_k`` (step 2).
+   * - 29
+     - Lane offset sums. The loop input registers take ``a(b-5)`` from the
+       aid history, the shift ``31 - ki_shift``, l and every Kp shift
+       amount.
+   * - 30
+     - Loop cycle, described below.
+   * - 31
+     - The lane ramp pair of every lane is closed by one carry-propagate
+       add, modulo 2^(16+F). Wrapped lane differences of the aid.
+   * - 32
+     - Lane base ``psi(b) + m * u(b) - (m*(m+1)/2) * delta * 2^(F-8-kp_shift)``
+       plus the V&V phase and the table rounding, at full width, then kept
+       to 24 fraction bits. Aid block sum ``A(b)``.
+   * - 33
+     - Aid average, sides, gate and no-lock count. ``a(b)`` is written to the
+       aid history.
+   * - 34
+     - Lane phase: the base plus ``pre_m * 2^(24-kp_shift)`` gives ``w_m``
+       and its table values.
+
+The loop cycle of block b starts from ``psi(b)``, the stored ``f(b-1)``, the
+registered ``a(b-5)`` and the pair of ``D(b-1)``, or of ``D(b-2)`` with
+l = 2. The pair of ``D(b-1)`` was registered by the loop cycle of block
+b - 1, which can be the cycle before. The cycle forms:
+
+- The compares, the counts and the weighted constant tree, and the reduction
+  of every operand of ``D(b)`` (step 6) to a carry-save pair of 79 bits,
+  which is registered. No carry-propagate add acts on ``D(b)``.
+- ``fc`` from bits 78 down to F+13 of ``f(b-1)``.
+- The two halves of ``j(b)``, each shifted left by ``31 - ki_shift``
+  modulo 2^79.
+
+The block frequency ``u(b)`` then enters four sums in this cycle, always as
+the four operands ``fc``, both halves of ``j(b)`` and
+``a(b-5) * 2^(F-24)``:
+
+1. the start-phase sum ``psi(b+1)`` of step 7, one carry-save tree with the
+   counts and one carry-propagate add into the ``psi`` register,
+2. the frequency update ``f(b)`` of step 1, one carry-propagate add,
+3. the lane ramp ``m * u(b)`` of every lane m: each lane group reduces the
+   four operands to a pair, and each lane sums one shifted copy of that pair
+   per set bit of m in a carry-save tree, registered as a pair,
+4. the ramp correction ``delta(b+1)`` of the next block's lane sums (step 4),
+   from the four operands and the stored ``f(b-2)``, with one carry-propagate
+   add.
+
+An integral sum ``D(b)`` with l = 1 therefore first moves the lane phases of
+block b + 1 (through ``m * u(b+1)``, lane 0 not at all), then the start phase
+of block b + 2 and the lane sums of block b + 2 through ``delta(b+2)``.
+With l = 2 every step is one block later. The aid measured on block b
+reaches block b + 5, the earliest block whose loop input is chosen after
+``a(b)`` is written with at most one idle between valid blocks.
 
 Output rotation
 ---------------
