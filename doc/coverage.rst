@@ -61,8 +61,8 @@ of ``?:``), identified by its line and kind, and is covered when any instance
 took it. Two arms of the same kind on one source line therefore count once.
 Verilator places line points in procedural code only. A continuous assignment
 carries no line point, although a ``?:`` inside one does get its two branch
-arms. Files without procedural code (``svl_top``, ``svl_cd_fft``,
-``svl_cd_twiddle_pkg``) therefore have no points, and the datapath built from
+arms. Files without procedural code (``svl_top``, ``svl_fft``,
+``svl_fft_twiddle_pkg``) therefore have no points, and the datapath built from
 ``assign`` statements is measured only through its ``?:`` arms. Toggle and
 expression coverage are not measured.
 

@@ -404,7 +404,7 @@ constraints are unchanged, so every report still times against 3,125 ps.
    * - unit
      - form
    * - ``svl_cd``
-     - ``svl_cd_fft`` (forward and inverse, two of each) and ``svl_cd_bfp``
+     - ``svl_fft`` (forward and inverse, two of each) and ``svl_fft_bfp``
        (two), and the unit with those boxed, so the coefficient products are
        timed in place
    * - ``svl_eq``

@@ -154,7 +154,10 @@ The bypass coefficients are ``H[k] = (COS[m], -SIN[m])`` with
 Arithmetic
 ----------
 
-The transforms work on one polarization at a time. X and Y use the same
+The transform sections, the block floating point step and the twiddle table
+are shared with the frequency-domain equalizer (``svl_fft``,
+``svl_fft_section``, ``svl_fft_bfp`` and ``svl_fft_twiddle_pkg`` in
+``rtl/common``). The transforms work on one polarization at a time. X and Y use the same
 coefficients but have their own block exponents. ``rnd(v, s)`` is
 ``(v + 2^(s-1)) >> s`` with an arithmetic shift, and ``satW`` clamps to the
 signed W-bit range. Complex values are pairs of integers.

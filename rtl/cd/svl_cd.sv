@@ -1,7 +1,7 @@
 // Overlap-save chromatic dispersion compensation for both polarizations.
 module svl_cd
   import svl_pkg::*;
-  import svl_cd_pkg::*;
+  import svl_fft_pkg::*;
 #(
     parameter int P = 32
 ) (
@@ -139,7 +139,7 @@ module svl_cd
     points_t             spectrum;
     logic    [EXP_W-1:0] spectrum_exp;
 
-    svl_cd_fft #(
+    svl_fft #(
         .N      (N),
         .INVERSE(1'b0)
     ) u_fft (
@@ -171,7 +171,7 @@ module svl_cd
         .exp_o (product_exp)
     );
 
-    svl_cd_bfp #(
+    svl_fft_bfp #(
         .N(N)
     ) u_bfp (
         .clk_i (clk_i),
@@ -185,7 +185,7 @@ module svl_cd
     logic [    N-1:0][1:0][ROT_W-1:0] time_rev;
     logic [EXP_W-1:0]                 time_exp;
 
-    svl_cd_fft #(
+    svl_fft #(
         .N      (N),
         .INVERSE(1'b1)
     ) u_ifft (

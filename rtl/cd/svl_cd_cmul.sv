@@ -1,7 +1,7 @@
 // Per-bin coefficient multiply of one polarization.
 module svl_cd_cmul
   import svl_pkg::*;
-  import svl_cd_pkg::*;
+  import svl_fft_pkg::*;
 #(
     parameter int N = 128
 ) (

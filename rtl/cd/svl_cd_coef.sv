@@ -1,7 +1,7 @@
 // CD coefficient banks in flops, register port and working-set select.
 module svl_cd_coef
   import svl_pkg::*;
-  import svl_cd_pkg::*;
+  import svl_fft_pkg::*;
 #(
     parameter int N = 128,
     parameter int COPIES = 2,

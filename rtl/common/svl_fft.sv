@@ -1,6 +1,6 @@
 // Fully parallel radix-2^2 DIF transform of N points with block floating point.
-module svl_cd_fft
-  import svl_cd_pkg::*;
+module svl_fft
+  import svl_fft_pkg::*;
 #(
     parameter int N = 128,
     parameter bit INVERSE = 1'b0,
@@ -15,7 +15,7 @@ module svl_cd_fft
 
   `include "svl_assert.svh"
 
-  localparam int SECTIONS = 4;
+  localparam int SECTIONS = fft_sections(N);
 
   logic [SECTIONS-1:0][    N-1:0][1:0][DATA_W-1:0] stage_data;
   logic [SECTIONS-1:0][EXP_W-1:0]                  stage_exp;
@@ -27,7 +27,7 @@ module svl_cd_fft
     logic [    N-1:0][1:0][ROT_W-1:0] rot_data;
     logic [EXP_W-1:0]                 rot_exp;
 
-    svl_cd_section #(
+    svl_fft_section #(
         .N      (N),
         .GROUP  (N >> (2 * s)),
         .INVERSE(INVERSE)
@@ -42,7 +42,7 @@ module svl_cd_fft
     // The inverse keeps its last section unnormalized and leaves the
     // scaling to the output stage.
     if (s < SECTIONS - 1) begin : g_inner
-      svl_cd_bfp #(
+      svl_fft_bfp #(
           .N(N)
       ) u_bfp (
           .clk_i (clk_i),
@@ -55,7 +55,7 @@ module svl_cd_fft
       assign data_o = rot_data;
       assign exp_o  = rot_exp;
     end else begin : g_last_forward
-      svl_cd_bfp #(
+      svl_fft_bfp #(
           .N(N)
       ) u_bfp (
           .clk_i (clk_i),
@@ -67,6 +67,6 @@ module svl_cd_fft
     end
   end
 
-  `SVL_ASSERT_INIT(a_size, N == 128 || N == 256)
+  `SVL_ASSERT_INIT(a_size, N == 64 || N == 128 || N == 256)
 
 endmodule

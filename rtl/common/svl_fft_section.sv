@@ -1,6 +1,6 @@
-// One radix-2^2 DIF section of the CD transforms with its twiddle rotation.
-module svl_cd_section
-  import svl_cd_pkg::*;
+// One radix-2^2 DIF section with its twiddle rotation.
+module svl_fft_section
+  import svl_fft_pkg::*;
 #(
     parameter int N = 128,
     parameter int GROUP = 128,
