@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*rst_ni*"
 // and synthesis removes it.
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_valid_o'*"
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_tag_o'*"
+
+// A delay line of depth zero is a wire and keeps the clock port, so both
+// variants share one port list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*clk_i*"

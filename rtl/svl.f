@@ -6,6 +6,7 @@ rtl/svl_pkg.sv
 -f rtl/cd/sources.f
 -f rtl/timing/sources.f
 -f rtl/eq/sources.f
+-f rtl/fdeq/sources.f
 -f rtl/foe/sources.f
 -f rtl/cpr/sources.f
 -f rtl/pilot/sources.f

@@ -1,0 +1,2 @@
+rtl/fdeq/svl_fdeq_bank.sv
+rtl/fdeq/svl_fdeq_filt.sv
