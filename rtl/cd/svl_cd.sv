@@ -144,6 +144,7 @@ module svl_cd
         .INVERSE(1'b0)
     ) u_fft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(frame_points),
         .exp_i ('0),
         .data_o(spectrum_rev),
@@ -175,6 +176,7 @@ module svl_cd
         .N(N)
     ) u_bfp (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(product),
         .exp_i (product_exp),
         .data_o(filtered),
@@ -190,6 +192,7 @@ module svl_cd
         .INVERSE(1'b1)
     ) u_ifft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(filtered),
         .exp_i (filtered_exp),
         .data_o(time_rev),

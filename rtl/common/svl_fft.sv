@@ -7,6 +7,7 @@ module svl_fft
     localparam int OUT_W = INVERSE ? ROT_W : DATA_W
 ) (
     input  logic                              clk_i,
+    input  logic                              en_i,    // holds every register when low
     input  logic [    N-1:0][1:0][DATA_W-1:0] data_i,
     input  logic [EXP_W-1:0]                  exp_i,
     output logic [    N-1:0][1:0][ OUT_W-1:0] data_o,  // bit-reversed order
@@ -33,6 +34,7 @@ module svl_fft
         .INVERSE(INVERSE)
     ) u_section (
         .clk_i (clk_i),
+        .en_i  (en_i),
         .data_i(stage_data[s]),
         .exp_i (stage_exp[s]),
         .data_o(rot_data),
@@ -46,6 +48,7 @@ module svl_fft
           .N(N)
       ) u_bfp (
           .clk_i (clk_i),
+          .en_i  (en_i),
           .data_i(rot_data),
           .exp_i (rot_exp),
           .data_o(stage_data[s+1]),
@@ -59,6 +62,7 @@ module svl_fft
           .N(N)
       ) u_bfp (
           .clk_i (clk_i),
+          .en_i  (en_i),
           .data_i(rot_data),
           .exp_i (rot_exp),
           .data_o(data_o),

@@ -6,6 +6,7 @@ module svl_fft_bfp
     parameter int IN_W = ROT_W
 ) (
     input  logic                              clk_i,
+    input  logic                              en_i,    // holds every register when low
     input  logic [    N-1:0][1:0][  IN_W-1:0] data_i,
     input  logic [EXP_W-1:0]                  exp_i,
     output logic [    N-1:0][1:0][DATA_W-1:0] data_o,
@@ -49,9 +50,11 @@ module svl_fft_bfp
   end
 
   always_ff @(posedge clk_i) begin
-    shift_q <= shift_d;
-    data_q  <= data_i;
-    exp_q   <= exp_i;
+    if (en_i) begin
+      shift_q <= shift_d;
+      data_q  <= data_i;
+      exp_q   <= exp_i;
+    end
   end
 
   // SHIFT, ROUND AND SATURATE
@@ -78,8 +81,10 @@ module svl_fft_bfp
   end
 
   always_ff @(posedge clk_i) begin
-    data_o <= data_d;
-    exp_o  <= exp_q + EXP_W'(shift_q);
+    if (en_i) begin
+      data_o <= data_d;
+      exp_o  <= exp_q + EXP_W'(shift_q);
+    end
   end
 
   `SVL_ASSERT_INIT(a_widths, SHIFTS >= 1 && SHIFTS <= 7)

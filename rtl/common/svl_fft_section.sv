@@ -8,6 +8,7 @@ module svl_fft_section
     localparam int LAT = (GROUP > 4) ? 3 : 1
 ) (
     input  logic                              clk_i,
+    input  logic                              en_i,    // holds every register when low
     input  logic [    N-1:0][1:0][DATA_W-1:0] data_i,  // [1] real, [0] imaginary
     input  logic [EXP_W-1:0]                  exp_i,
     output logic [    N-1:0][1:0][ ROT_W-1:0] data_o,
@@ -99,7 +100,9 @@ module svl_fft_section
   end
 
   always_ff @(posedge clk_i) begin
-    bfly_q <= bfly_d;
+    if (en_i) begin
+      bfly_q <= bfly_d;
+    end
   end
 
   // ROTATION
@@ -119,54 +122,62 @@ module svl_fft_section
     logic [N-1:0][1:0][ ROT_W-1:0] rot_q;
 
     always_ff @(posedge clk_i) begin
-      for (int p = 0; p < N; p++) begin
-        logic signed [PROD_W-1:0] re;
-        logic signed [PROD_W-1:0] im;
-        logic signed [PROD_W-1:0] cosine;
-        logic signed [PROD_W-1:0] sine;
-        re = PROD_W'($signed(bfly_q[p][1]));
-        im = PROD_W'($signed(bfly_q[p][0]));
-        cosine = PROD_W'($signed(TW_COS[p]));
-        sine = PROD_W'($signed(TW_SIN[p]));
-        prod_q[p][0] <= re * cosine;
-        prod_q[p][1] <= im * sine;
-        prod_q[p][2] <= im * cosine;
-        prod_q[p][3] <= re * sine;
+      if (en_i) begin
+        for (int p = 0; p < N; p++) begin
+          logic signed [PROD_W-1:0] re;
+          logic signed [PROD_W-1:0] im;
+          logic signed [PROD_W-1:0] cosine;
+          logic signed [PROD_W-1:0] sine;
+          re = PROD_W'($signed(bfly_q[p][1]));
+          im = PROD_W'($signed(bfly_q[p][0]));
+          cosine = PROD_W'($signed(TW_COS[p]));
+          sine = PROD_W'($signed(TW_SIN[p]));
+          prod_q[p][0] <= re * cosine;
+          prod_q[p][1] <= im * sine;
+          prod_q[p][2] <= im * cosine;
+          prod_q[p][3] <= re * sine;
+        end
       end
     end
 
     // The bits above ROT_W only repeat the sign, because a rotation keeps
     // the magnitude.
     always_ff @(posedge clk_i) begin
-      for (int p = 0; p < N; p++) begin
-        logic signed [PROD_W:0] sum_re;
-        logic signed [PROD_W:0] sum_im;
-        if (INVERSE) begin
-          sum_re = (PROD_W + 1)'($signed(prod_q[p][0])) - (PROD_W + 1)'($signed(prod_q[p][1]));
-          sum_im = (PROD_W + 1)'($signed(prod_q[p][2])) + (PROD_W + 1)'($signed(prod_q[p][3]));
-        end else begin
-          sum_re = (PROD_W + 1)'($signed(prod_q[p][0])) + (PROD_W + 1)'($signed(prod_q[p][1]));
-          sum_im = (PROD_W + 1)'($signed(prod_q[p][2])) - (PROD_W + 1)'($signed(prod_q[p][3]));
+      if (en_i) begin
+        for (int p = 0; p < N; p++) begin
+          logic signed [PROD_W:0] sum_re;
+          logic signed [PROD_W:0] sum_im;
+          if (INVERSE) begin
+            sum_re = (PROD_W + 1)'($signed(prod_q[p][0])) - (PROD_W + 1)'($signed(prod_q[p][1]));
+            sum_im = (PROD_W + 1)'($signed(prod_q[p][2])) + (PROD_W + 1)'($signed(prod_q[p][3]));
+          end else begin
+            sum_re = (PROD_W + 1)'($signed(prod_q[p][0])) + (PROD_W + 1)'($signed(prod_q[p][1]));
+            sum_im = (PROD_W + 1)'($signed(prod_q[p][2])) - (PROD_W + 1)'($signed(prod_q[p][3]));
+          end
+          sum_re = sum_re + ROUND;
+          sum_im = sum_im + ROUND;
+          rot_q[p][1] <= sum_re[TW_FRAC+:ROT_W];
+          rot_q[p][0] <= sum_im[TW_FRAC+:ROT_W];
         end
-        sum_re = sum_re + ROUND;
-        sum_im = sum_im + ROUND;
-        rot_q[p][1] <= sum_re[TW_FRAC+:ROT_W];
-        rot_q[p][0] <= sum_im[TW_FRAC+:ROT_W];
       end
     end
 
     assign data_o = rot_q;
   end
 
-  svl_pipe #(
-      .WIDTH(EXP_W),
-      .DEPTH(LAT)
-  ) u_exp_pipe (
-      .clk_i (clk_i),
-      .rst_ni(1'b1),
-      .d_i   (exp_i),
-      .q_o   (exp_o)
-  );
+  // EXPONENT
+  logic [LAT-1:0][EXP_W-1:0] exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      exp_q[0] <= exp_i;
+      for (int i = 1; i < LAT; i++) begin
+        exp_q[i] <= exp_q[i-1];
+      end
+    end
+  end
+
+  assign exp_o = exp_q[LAT-1];
 
   `SVL_ASSERT_INIT(a_group, GROUP >= 2 && GROUP <= N && (N % GROUP) == 0)
 

@@ -8,23 +8,23 @@ module svl_fdeq_filt
     localparam int FILTERS = 4,
     localparam int COPIES = 2
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  smp_t  [   2*P-1:0]                          x_i,
-    input  smp_t  [   2*P-1:0]                          y_i,
-    input  side_t                                       side_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  smp_t  [   2*P-1:0]                     x_i,
+    input  smp_t  [   2*P-1:0]                     y_i,
+    input  side_t                                  side_i,
     // active bank, copies for the real and imaginary data
-    input  coef_t [COPIES-1:0][FILTERS-1:0][     N-1:0] coef_i,
+    input  coef_t [COPIES-1:0][FILTERS-1:0][N-1:0] coef_i,
     // spectra at the bin products, natural order
-    output logic  [     N-1:0][        1:0][DATA_W-1:0] spec_x_o,
-    output logic  [     N-1:0][        1:0][DATA_W-1:0] spec_y_o,
-    output logic  [ EXP_W-1:0]                          spec_exp_x_o,
-    output logic  [ EXP_W-1:0]                          spec_exp_y_o,
-    output side_t                                       spec_side_o,
+    output coef_t [     N-1:0]                     spec_x_o,
+    output coef_t [     N-1:0]                     spec_y_o,
+    output logic  [ EXP_W-1:0]                     spec_exp_x_o,
+    output logic  [ EXP_W-1:0]                     spec_exp_y_o,
+    output side_t                                  spec_side_o,
     // equalized symbols
-    output sym_t  [     P-1:0]                          x_o,
-    output sym_t  [     P-1:0]                          y_o,
-    output side_t                                       side_o
+    output sym_t  [     P-1:0]                     x_o,
+    output sym_t  [     P-1:0]                     y_o,
+    output side_t                                  side_o
 );
 
   `include "svl_assert.svh"
@@ -116,6 +116,7 @@ module svl_fdeq_filt
         .INVERSE(1'b0)
     ) u_fft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(frame_points),
         .exp_i ('0),
         .data_o(spectrum_rev),
@@ -220,6 +221,7 @@ module svl_fdeq_filt
         .IN_W(DEC_W)
     ) u_bfp (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(dec_q[a]),
         .exp_i (exp_sum_q),
         .data_o(dec_points),
@@ -231,6 +233,7 @@ module svl_fdeq_filt
         .INVERSE(1'b1)
     ) u_ifft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(dec_points),
         .exp_i (dec_exp),
         .data_o(time_rev),
