@@ -320,5 +320,19 @@ every tap of xy and yx. Their transform is exact in ``coef_t``:
 This is exp(-j*2*pi*32*k/N), ``(-j)^k`` for N = 128 and for N = 256 the
 8-entry cycle of the CD bypass, ``COS`` and ``SIN`` being the twiddle table.
 
+Assertions
+----------
+
+- ``P`` is 32 or 96, and the filter pipeline adds up to ``LAT_FDEQ``, at
+  elaboration.
+- The alignment shift is at most 12 for a valid block.
+- ``side_o`` is always known, and ``x_o``/``y_o`` are known while
+  ``side_o.valid`` is high.
+- ``start_i``, ``we_i`` and ``flip_i`` are known, and ``filter_i`` is known
+  with every write.
+- The select changes only with ``start_i`` or ``flip_i``.
+- The copies read by the bin products equal the active bank in every cycle.
+- Both banks are equal in the cycle after ``start_i``.
+
 Adaptation
 ----------
