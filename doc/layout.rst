@@ -118,8 +118,9 @@ size was elaborated in the simulator, where a failed check stops the run.
      - ``svl_fe_iq``, ``_agc``, ``_los``, ``_frac``, ``_dc``
      - takes P = 32 or 96 only, and its sub-modules add up to 556,115 cells
    * - ``svl_cd``
-     - ``svl_cd_section`` in its eight forms, ``svl_cd_bfp``,
-       ``svl_cd_coef`` with two and four copies, ``svl_cd_cmul`` at N = 32
+     - the transform section in its eight forms and its block floating
+       point (rows ``svl_cd_section_*`` and ``svl_cd_bfp_N128``, now the
+       shared ``svl_fft_section`` and ``svl_fft_bfp``), ``svl_cd_coef`` with two and four copies, ``svl_cd_cmul`` at N = 32
        and 128
      - takes N = 128 or 256 only, and its forward transform alone is
        437,798 cells. The reduced rows keep every path but the fan-out of

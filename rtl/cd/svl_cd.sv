@@ -1,7 +1,7 @@
 // Overlap-save chromatic dispersion compensation for both polarizations.
 module svl_cd
   import svl_pkg::*;
-  import svl_cd_pkg::*;
+  import svl_fft_pkg::*;
 #(
     parameter int P = 32
 ) (
@@ -139,11 +139,12 @@ module svl_cd
     points_t             spectrum;
     logic    [EXP_W-1:0] spectrum_exp;
 
-    svl_cd_fft #(
+    svl_fft #(
         .N      (N),
         .INVERSE(1'b0)
     ) u_fft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(frame_points),
         .exp_i ('0),
         .data_o(spectrum_rev),
@@ -171,10 +172,11 @@ module svl_cd
         .exp_o (product_exp)
     );
 
-    svl_cd_bfp #(
+    svl_fft_bfp #(
         .N(N)
     ) u_bfp (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(product),
         .exp_i (product_exp),
         .data_o(filtered),
@@ -185,11 +187,12 @@ module svl_cd
     logic [    N-1:0][1:0][ROT_W-1:0] time_rev;
     logic [EXP_W-1:0]                 time_exp;
 
-    svl_cd_fft #(
+    svl_fft #(
         .N      (N),
         .INVERSE(1'b1)
     ) u_ifft (
         .clk_i (clk_i),
+        .en_i  (1'b1),
         .data_i(filtered),
         .exp_i (filtered_exp),
         .data_o(time_rev),
