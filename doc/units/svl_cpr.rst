@@ -55,7 +55,8 @@ Ports
      - ``side_i`` delayed by ``LAT_CPR``, every field unchanged
    * - ``err_x_o``, ``err_y_o``
      - ``sym_t [P/4]``
-     - equalizer error of lanes ``k = 4i + c``
+     - equalizer error of lanes ``k = 4i + c`` (``k = c*P/4 + i`` with
+       ``EQ_FD``)
    * - ``err_phase_o``
      - 2
      - ``c`` of the error block
@@ -853,6 +854,49 @@ This is the decision point minus z, rotated back by ``beta_k``. The term z
 rotated back is the input symbol rotated by the FOE phase alone, which is y.
 In QPSK ``(g * 512 + 2^11) >> 12`` equals ``(g + 4) >> 3``. Every error has
 the sign of wanted minus actual.
+
+Error return of the frequency-domain builds
+-------------------------------------------
+
+With the parameter ``EQ_FD`` set, the equalizer takes errors only from the
+blocks whose sideband bit ``mark`` is set, and it takes all P errors of each
+of them. The error logic keeps its width of P/4 lanes, so a marked block
+returns its errors over four cycles, one quarter of the block per cycle. The
+unit holds the symbols, the lane phases and the output symbols of the other
+three quarters for that time.
+
+A valid block with ``mark`` set that is on the input port in cycle t is
+returned in the four cycles t + 38 + c (``LAT_CPR_ERR + c``), c = 0 to 3. In
+cycle t + 38 + c:
+
+- ``err_side_o.valid`` is high and ``err_side_o.epoch`` is the epoch of the
+  marked block,
+- ``err_phase_o`` is c,
+- error lane i of ``err_x_o`` and ``err_y_o`` (i = 0 to P/4 - 1) is the
+  error of symbol lane ``k = c*P/4 + i`` of the marked block.
+
+This holds whatever the valid bits of the cycles after the marked block are.
+The blocks behind it leave ``x_o``, ``y_o`` and ``side_o`` as usual, because
+only the error lanes are held. In every other cycle ``err_side_o.valid`` is
+low and the error lanes carry no defined value. A block without ``mark``
+returns no error, whatever its mode, and the error phase counter of the
+15-tap builds is not used.
+
+The error of lane k is the one that the previous section defines for that
+lane, with the mode of the marked block (``side_i.mode``) and its format,
+from the input symbol of lane k, its FOE phase ``e_k``, its total phase
+``ph_k`` and its output symbol ``z_k``. It equals the error that a 15-tap
+build would return for lane k of the same block at error phase ``k mod 4``.
+
+Marked blocks must enter at least four cycles apart, so that their error
+cycles never overlap. The equalizer marks one valid block in U, with U at
+least 32. Assertions check the spacing at the input and check that every
+error cycle with phase c comes c + 1 cycles after its marked block leaves
+``side_o``.
+
+``mark`` leaves on ``side_o`` with the other sideband fields, and it does the
+same through the FOE unit. With ``EQ_FD`` clear the unit ignores ``mark`` and
+returns errors as in the previous section.
 
 Status
 ------
