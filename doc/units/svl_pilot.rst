@@ -58,7 +58,8 @@ Latency and block rule
 ----------------------
 
 A block on the input ports in cycle t leaves in cycle t + ``lat_pilot(P)``
-(14 cycles at P = 32, 9 at P = 96) with its valid and epoch. The other
+(14 cycles at P = 32, 9 at P = 96) with its valid and epoch. The
+frequency-domain builds add one cycle (see X/Y realignment). The other
 fields of the input sideband are not used. Idle cycles pass through the delay
 line like blocks, with both flag vectors and ``lock_o`` low. The symbols on
 ``x_o`` and ``y_o`` in an idle cycle carry no defined value.
@@ -379,6 +380,31 @@ of block b, when both polarizations are in LOCK:
 When not both are in LOCK the shifts keep their values. They are 0 after
 reset and restart. The shifts after block b apply to the output of block b.
 When a shift changes, that input repeats or drops as many symbols once.
+
+Realignment in the frequency-domain builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the parameter ``EQ_FD`` set, the equalizer can deliver X and Y as far
+apart as the DGD plus one symbol, up to 12 symbols. The rules above then hold
+with a reach of R = 12 symbols in place of 2:
+
+- with d in {1, ..., 12}: ``sh_X = d`` and ``sh_Y = 0``,
+- with d in {S - 12, ..., S - 1}: ``sh_Y = S - d`` and ``sh_X = 0``,
+- otherwise both are 0.
+
+The two ranges never meet, because 12 < S/2 for every S from 32 up. The swap
+test of the previous section takes the one-pilot tolerance for every d in
+these ranges, since 12 symbols hold at most one block boundary. A shifted
+lane ``A_p[k]`` with k < ``sh_p`` then reaches up to 12 lanes back into
+``T_p``.
+
+The wider shift takes one more register. The shifted lanes ``A_p`` and the
+record of the block are registered once more before the output register,
+which then applies the swap, the rotation and the differential decoding as
+above. The latency is ``lat_pilot(P, 1) = lat_pilot(P) + 1`` (15 cycles at
+P = 32, 10 at P = 96). The records, the slip reach D and every decision are
+those of the 15-tap builds, so a model needs only the wider shift and the
+longer delay.
 
 Output
 ------
