@@ -437,6 +437,34 @@ other. The cycle of a register access is its access phase.
    * - a tap snapshot while the equalizer restarts
      - the snapshot holds the taps in force in the access cycle, which may be
        the restart taps
+   * - FD builds: a tap snapshot while an update is in flight
+     - the snapshot holds the time-domain taps of the access cycle, with
+       every update accumulated before that cycle and none accumulated in it
+       or later. All 260 words come from one tap set. These taps can be one
+       update ahead of the coefficients that filter the data, because the
+       bank takes them one engine pass later.
+   * - FD builds: a tap write while an update is in flight
+     - the tap takes the written value at the end of the access cycle, and
+       every update not accumulated before that cycle is discarded whole, so
+       no update is applied in part or to the written tap. No block is marked
+       until a tap transform of the written taps has been put in the active
+       bank. The next update starts from the written taps.
+   * - FD builds: a tap write in the cycle in which a restart (relock, LOS or
+       timing acquisition time-out) reaches the equalizer
+     - the start taps win and the write is lost
+   * - FD builds: a commit that changes ``FDEQ_CTRL.U_LOG2``,
+       ``FDEQ_CTRL.DD_EN`` or ``MODE`` while an update is in flight
+     - the equalizer switches when the first block of the new epoch reaches
+       it. Every update whose marked block belongs to the old epoch and that
+       has not accumulated by then is discarded whole, and the taps keep their
+       values. Each update is computed with the settings of its marked
+       block's epoch alone. Blocks are marked when the count of valid blocks
+       since the last restart is a multiple of the U of their own epoch.
+   * - FD builds: a relock while a coefficient bank is being written
+     - the restart loads both banks with the transform of the start taps in
+       one cycle and discards the update in flight together with its bank
+       write. Every block is filtered by one complete bank, either the one in
+       force before the restart or the start taps.
    * - LOS rising and a clearing write to ``IRQ_STATUS.LOS`` in one cycle
      - the bit stays set
 

@@ -12,6 +12,8 @@ for:
 
 - an address that is not in the map below,
 - a write to a read-only register (RO), including the tap window,
+- a write to a register or tap window of the equalizer that the build does
+  not have (see Frequency-domain equalizer builds),
 - a coefficient write while a bank swap is in flight, or to an index at or
   above N,
 - a write of ``CTRL.COMMIT`` while ``STATUS.COMMIT_PENDING`` is set.
@@ -65,6 +67,59 @@ A write of 1 to ``CTRL.TAP_SNAPSHOT`` copies all 60 taps in force at the
 filters into the window at the end of that access cycle. Every tap of one
 snapshot therefore belongs to the same tap update, and a read in the next
 transfer already returns the new copy.
+
+Frequency-domain equalizer builds
+---------------------------------
+
+A build with ``BUILD.EQ_FD`` set has the frequency-domain equalizer in place
+of the 15-tap one. Its settings live in FDEQ_CTRL to FDEQ_CORR and its taps in
+a window of their own at 0x800. In either build the registers and the tap
+window of the other equalizer read zero without an error, and a write to them
+is refused with ``pslverr_o``. These are EQ_CTRL, EQ_CMA_LEN, EQ_CONV,
+EQ_RDE_LEN, EQ_CORR and the window at 0x200 in an FD build, and FDEQ_CTRL to
+FDEQ_CORR and the window at 0x800 in a 15-tap build.
+
+The FDEQ fields mean what the EQ fields of the same name mean, applied to the
+65-tap filters, and take effect through the commit like every configuration
+register. ``FDEQ_CTRL.U_LOG2`` sets the update interval: the equalizer takes
+the errors of one valid block in U = 2^U_LOG2 and updates its taps from them.
+A write stores U_LOG2 limited to 5 .. 8 (U from 32 to 256), so a read returns
+the value in use.
+
+Word k of the FD tap window (byte address ``0x800 + 4k``, k < 260) holds tap
+``t = k mod 65`` of filter ``f = k div 65``, with the filters numbered as in
+the 15-tap window and the same word format. Tap 32 is the centre tap. Reads
+return the last tap snapshot, which ``CTRL.TAP_SNAPSHOT`` takes of all 260
+taps at once, and zero until the first one.
+
+A write to word k sets that tap of the taps in use. The register block passes
+it to the equalizer in the access cycle on its tap port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``tap_we_o``
+     - 1
+     - high in the access cycle of an accepted write to the FD tap window
+   * - ``tap_addr_o``
+     - 9
+     - k, valid from the setup phase of every transfer to the window. The
+       15-tap build drives the word index of its own window on the low six
+       bits.
+   * - ``tap_wdata_o``
+     - 32
+     - the written word. Bytes whose ``pstrb_i`` bit is low come from the
+       snapshot word at k.
+   * - ``tap_rdata_i``
+     - 32
+     - snapshot word at ``tap_addr_o``, registered by the equalizer
+
+A tap write does not change the window. A read returns the written value only
+after the next tap snapshot. ``doc/interface.rst`` gives the outcome of a tap
+write or a snapshot that meets an update of the equalizer.
 
 Relock and snapshot
 -------------------
@@ -179,12 +234,12 @@ Register map
    * - 0x004
      - BUILD
      - RO
-     - P, N
-     - P in 7:0, N in 17:8
+     - P, N, EQ_FD
+     - P in 7:0, N in 17:8, EQ_FD 24
    * - 0x008
      - LATENCY
      - RO
-     - 137 (small), 132 (large)
+     - 137 (small), 132 (large), 168 (small FD), 163 (large FD)
      - ADC-to-LLR latency in cycles, EB residency excluded
    * - 0x010
      - CTRL
@@ -484,6 +539,37 @@ Register map
      - RW
      - 0
      - coefficient window, N words
+   * - 0x800 to 0xC0C
+     - FDEQ_TAP
+     - RW
+     - 0
+     - FD tap window, 260 words, FD builds only
+   * - 0xC40
+     - FDEQ_CTRL
+     - RW
+     - see below
+     - FREEZE 0, DD_EN 1, U_LOG2 7:4, MU_CMA_SHIFT 12:8, MU_DD_SHIFT 20:16,
+       MU_RDE_SHIFT 28:24, FD builds only
+   * - 0xC44
+     - FDEQ_CMA_LEN
+     - RW
+     - see below
+     - X-only CMA updates 15:0, joint CMA updates 31:16, FD builds only
+   * - 0xC48
+     - FDEQ_CONV
+     - RW
+     - see below
+     - CONV_THRESH 15:0, CONV_COUNT 23:16, FD builds only
+   * - 0xC4C
+     - FDEQ_RDE_LEN
+     - RW
+     - 256
+     - RDE updates 15:0, FD builds only
+   * - 0xC50
+     - FDEQ_CORR
+     - RW
+     - 32768
+     - CORR_THRESH 15:0, FD builds only
 
 Reset values marked "see below" are given in the table of reset settings. They
 select the simple settings of the small build: QPSK, CD bypass, fractional
@@ -539,6 +625,17 @@ estimator on, V&V off and the DPLL on.
      - REOPEN_THRESH 2048 (small) or 640 (large), REOPEN_SHIFT 9, REOPEN_COUNT 64
    * - TL_ACQ
      - TIMEOUT 1024 (small) or 384 (large)
+   * - FDEQ_CTRL
+     - FREEZE 0, DD_EN 1, U_LOG2 5, MU_CMA_SHIFT 12 (small) or 13 (large), MU_DD_SHIFT 12 (small) or 13
+       (large), MU_RDE_SHIFT 13 (small) or 14 (large)
+   * - FDEQ_CMA_LEN
+     - X-only 256, joint 256
+   * - FDEQ_CONV
+     - CONV_THRESH 4096, CONV_COUNT 8
+
+The FDEQ registers take these values in an FD build and read zero in a
+15-tap build, where the EQ registers keep the values above. An FD build's EQ
+registers read zero.
 
 The meaning and scale of each configuration and status field is given in the
 specification of its unit under ``doc/units/``.
