@@ -3,8 +3,9 @@ module svl_cpr
   import svl_pkg::*;
   import svl_cpr_pkg::*;
 #(
-    parameter  int P   = 32,
-    localparam int EP4 = P / 4
+    parameter  int P     = 32,
+    parameter  int EQ_FD = 0,     // errors of marked blocks only, all P lanes
+    localparam int EP4   = P / 4
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -182,6 +183,58 @@ module svl_cpr
 
   assign tag = {tag_q, tag_in};
 
+  // ERROR LANE TAGS
+  cpr_err_tag_t [TAGS-1:0] err_tag;
+
+  if (EQ_FD == 0) begin : g_err_block
+    always_comb begin
+      for (int s = 0; s < TAGS; s++) begin
+        err_tag[s].valid = tag[s].side.valid;
+        err_tag[s].epoch = tag[s].side.epoch;
+        err_tag[s].mode = tag[s].side.mode;
+        err_tag[s].modulation = tag[s].modulation;
+        err_tag[s].phase = tag[s].phase;
+      end
+    end
+  end else begin : g_err_mark
+    // A marked block and the three cycles behind it each take one quarter of
+    // its lanes. Marked blocks are at least four cycles apart.
+    cpr_err_tag_t [2:0] mark_q;  // marked block of the previous three cycles
+    cpr_err_tag_t mark_in;
+    cpr_err_tag_t err_tag_in;
+    cpr_err_tag_t [TAGS-1:1] err_tag_q;
+
+    always_comb begin
+      mark_in.valid = side_i.valid && side_i.mark;
+      mark_in.epoch = side_i.epoch;
+      mark_in.mode = side_i.mode;
+      mark_in.modulation = modulation;
+      mark_in.phase = 2'd0;
+      err_tag_in = mark_in;
+      for (int c = 3; c >= 1; c--) begin
+        if (!mark_in.valid && mark_q[c-1].valid) begin
+          err_tag_in = mark_q[c-1];
+          err_tag_in.phase = 2'(c);
+        end
+      end
+      if (!mark_in.valid && !mark_q[0].valid && !mark_q[1].valid && !mark_q[2].valid) begin
+        err_tag_in = '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mark_q <= '0;
+        err_tag_q <= '0;
+      end else begin
+        mark_q <= {mark_q[1:0], mark_in};
+        err_tag_q <= {err_tag_q[TAGS-2:1], err_tag_in};
+      end
+    end
+
+    assign err_tag = {err_tag_q, err_tag_in};
+  end
+
   // INPUT REGISTERS
   sym_t [1:0][P-1:0] pol_q;
   logic [PHASE_W-1:0] foe_ph0_q;
@@ -291,11 +344,12 @@ module svl_cpr
     );
 
     svl_cpr_rotate #(
-        .P(P)
+        .P    (P),
+        .EQ_FD(EQ_FD)
     ) u_rotate (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .tag_i    (tag),
+        .err_tag_i(err_tag),
         .x_mid_i  (pol_mid),
         .foe_ph0_i(foe_ph0_q),
         .foe_dw_i (foe_dw_q),
@@ -312,9 +366,9 @@ module svl_cpr
   assign side_o = tag[ST_OUT].side;
   assign err_x_o = pol_err[0];
   assign err_y_o = pol_err[1];
-  assign err_side_o.valid = tag[ST_ERR_OUT].side.valid;
-  assign err_side_o.epoch = tag[ST_ERR_OUT].side.epoch;
-  assign err_phase_o = tag[ST_ERR_OUT].phase;
+  assign err_side_o.valid = err_tag[ST_ERR_OUT].valid;
+  assign err_side_o.epoch = err_tag[ST_ERR_OUT].epoch;
+  assign err_phase_o = err_tag[ST_ERR_OUT].phase;
 
   // ASSERTIONS
   `SVL_ASSERT_INIT(a_lanes, P % 4 == 0 && P >= 2 * VV_HALF_MAX)
@@ -325,8 +379,36 @@ module svl_cpr
   // A no-lock request comes with its expired block one stage past the aid.
   `SVL_ASSERT(a_clear_lead, |nolock |-> tag[CLEAR_LEAD].side.valid, clk_i, rst_ni)
   `SVL_ASSERT(a_clear_single, |(clear_wait_q & nolock) == 1'b0, clk_i, rst_ni)
-  `SVL_ASSERT(a_error_follows, err_side_o.valid == $past(side_o.valid, LAT_CPR_ERR - LAT_CPR),
-              clk_i, rst_ni)
+  if (EQ_FD == 0) begin : g_block_asserts
+    `SVL_ASSERT(a_error_follows, err_side_o.valid == $past(side_o.valid, LAT_CPR_ERR - LAT_CPR),
+                clk_i, rst_ni)
+  end else begin : g_mark_asserts
+    logic marked_out;
+    logic marked_in;
+    logic [3:0] marked_past_q;  // marked block on side_o 1 to 4 cycles ago
+
+    assign marked_out = side_o.valid && side_o.mark;
+    assign marked_in  = side_i.valid && side_i.mark;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        marked_past_q <= '0;
+      end else begin
+        marked_past_q <= {marked_past_q[2:0], marked_out};
+      end
+    end
+
+    `SVL_ASSERT(a_mark_spacing,
+                marked_in |-> !$past(marked_in, 1) && !$past(marked_in, 2) && !$past(marked_in, 3),
+                clk_i, rst_ni)
+    `SVL_ASSERT(a_mark_returns,
+                marked_out |=> err_side_o.valid && err_phase_o == 2'd0 ##1
+                err_side_o.valid && err_phase_o == 2'd1 ##1
+                err_side_o.valid && err_phase_o == 2'd2 ##1
+                err_side_o.valid && err_phase_o == 2'd3,
+                clk_i, rst_ni)
+    `SVL_ASSERT(a_error_has_mark, err_side_o.valid |-> marked_past_q[err_phase_o], clk_i, rst_ni)
+  end
   `SVL_ASSERT_KNOWN(a_side_known, side_o, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_err_side_known, {err_side_o, err_phase_o}, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_stat_known, stat_o, clk_i, rst_ni)

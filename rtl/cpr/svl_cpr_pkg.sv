@@ -96,6 +96,17 @@ package svl_cpr_pkg;
     logic [1:0][3:0] loop_age;       // DPLL block number, saturated at 15
   } cpr_tag_t;
 
+  // ERROR LANE TAG
+  // What the error lanes of one pipeline register work on: a block, or in the
+  // frequency-domain builds one quarter of a marked block.
+  typedef struct packed {
+    logic       valid;
+    logic       epoch;
+    err_mode_e  mode;
+    mod_e       modulation;
+    logic [1:0] phase;       // error phase c
+  } cpr_err_tag_t;
+
   // Fraction bits of the loop phase and frequency: those of the integral sum
   // plus the largest integral shift, so aligning the sum drops no bit.
   function automatic int loop_frac_w(int p);

@@ -3,18 +3,19 @@ module svl_cpr_rotate
   import svl_pkg::*;
   import svl_cpr_pkg::*;
 #(
-    parameter int P = 32
+    parameter int P     = 32,
+    parameter int EQ_FD = 0
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  cpr_tag_t    [   TAGS-1:0]              tag_i,      // tag of each pipeline register
-    input  sym_t        [      P-1:0]              x_mid_i,    // register ST_POLAR
-    input  logic        [PHASE_W-1:0]              foe_ph0_i,  // register ST_IN
-    input  logic        [PHASE_W-1:0]              foe_dw_i,   // register ST_IN
-    input  logic        [      P-1:0][PHASE_W-1:0] phase_i,    // register ST_PHASE
-    input  trig_split_t [      P-1:0]              trig_i,     // register ST_PHASE
-    output sym_t        [      P-1:0]              z_o,        // register ST_OUT
-    output sym_t        [    P/4-1:0]              err_o       // register ST_ERR_OUT
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  cpr_err_tag_t [   TAGS-1:0]              err_tag_i,  // error lanes of each register
+    input  sym_t         [      P-1:0]              x_mid_i,    // register ST_POLAR
+    input  logic         [PHASE_W-1:0]              foe_ph0_i,  // register ST_IN
+    input  logic         [PHASE_W-1:0]              foe_dw_i,   // register ST_IN
+    input  logic         [      P-1:0][PHASE_W-1:0] phase_i,    // register ST_PHASE
+    input  trig_split_t  [      P-1:0]              trig_i,     // register ST_PHASE
+    output sym_t         [      P-1:0]              z_o,        // register ST_OUT
+    output sym_t         [    P/4-1:0]              err_o       // register ST_ERR_OUT
 );
 
   `include "svl_assert.svh"
@@ -41,7 +42,28 @@ module svl_cpr_rotate
   } prod_t;
 
   function automatic logic [1:0] err_phase(int stage);
-    return tag_i[stage].phase;
+    return err_tag_i[stage].phase;
+  endfunction
+
+  // Symbol lane of error lane i. The frequency-domain builds take a quarter of
+  // the block per cycle, the others every fourth lane.
+  function automatic int lane(int i, logic [1:0] phase);
+    return (EQ_FD != 0) ? EP4 * int'(phase) + i : 4 * i + int'(phase);
+  endfunction
+
+  // The lane read from the live pipeline. In the frequency-domain builds that
+  // is always the first quarter, the others come from the hold registers.
+  function automatic int live_lane(int i, logic [1:0] phase);
+    return (EQ_FD != 0) ? i : 4 * i + int'(phase);
+  endfunction
+
+  // Error lanes of a marked block after its first quarter
+  function automatic logic held(int stage);
+    return EQ_FD != 0 && err_tag_i[stage].valid && err_tag_i[stage].phase != 2'd0;
+  endfunction
+
+  function automatic logic capture(int stage);
+    return EQ_FD != 0 && err_tag_i[stage].valid && err_tag_i[stage].phase == 2'd0;
   endfunction
 
   // SYMBOL ROTATION
@@ -131,12 +153,74 @@ module svl_cpr_rotate
       .q_o   ({foe_ph0_late, foe_dw_late})
   );
 
+  // HOLD REGISTERS
+  // The frequency-domain builds keep quarters 1 to 3 of a marked block at the
+  // three points where the error lanes read the block: the symbols with their
+  // FOE phase, the total phase, and the output symbol for the decision.
+  sym_t [EP4-1:0] x_held;  // quarter of the marked block now due
+  logic [PHASE_W-1:0] foe_ph0_held;
+  logic [PHASE_W-1:0] foe_dw_held;
+  logic [EP4-1:0][PHASE_W-1:0] phase_held;
+  sym_t [EP4-1:0] z_held;  // quarter 2 or 3
+
+  if (EQ_FD != 0) begin : g_hold
+    sym_t [2:0][EP4-1:0] x_hold_q;  // next quarter first
+    logic [PHASE_W-1:0] foe_ph0_hold_q;
+    logic [PHASE_W-1:0] foe_dw_hold_q;
+    logic [2:0][EP4-1:0][PHASE_W-1:0] phase_hold_q;
+    sym_t [1:0][EP4-1:0] z_hold_q;
+
+    always_ff @(posedge clk_i) begin
+      if (capture(ST_FOE - 1)) begin
+        for (int q = 0; q < 3; q++) begin
+          x_hold_q[q] <= x_early[(q+1)*EP4+:EP4];
+        end
+        foe_ph0_hold_q <= foe_ph0_late;
+        foe_dw_hold_q  <= foe_dw_late;
+      end else if (held(ST_FOE - 1)) begin
+        x_hold_q[1:0] <= x_hold_q[2:1];
+      end
+
+      if (capture(ST_PHASE)) begin
+        for (int q = 0; q < 3; q++) begin
+          phase_hold_q[q] <= phase_i[(q+1)*EP4+:EP4];
+        end
+      end else if (held(ST_PHASE)) begin
+        phase_hold_q[1:0] <= phase_hold_q[2:1];
+      end
+
+      // The output symbols of the block are in z_o while quarter 1 decides.
+      if (held(ST_OUT - 1) && err_phase(ST_OUT - 1) == 2'd1) begin
+        z_hold_q[0] <= z_o[2*EP4+:EP4];
+        z_hold_q[1] <= z_o[3*EP4+:EP4];
+      end else if (held(ST_OUT - 1)) begin
+        z_hold_q[0] <= z_hold_q[1];
+      end
+    end
+
+    assign x_held = x_hold_q[0];
+    assign foe_ph0_held = foe_ph0_hold_q;
+    assign foe_dw_held = foe_dw_hold_q;
+    assign phase_held = phase_hold_q[0];
+    assign z_held = z_hold_q[0];
+  end else begin : g_no_hold
+    assign x_held = '0;
+    assign foe_ph0_held = '0;
+    assign foe_dw_held = '0;
+    assign phase_held = '0;
+    assign z_held = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     logic [1:0] phase;
+    logic [PHASE_W-1:0] ph0;
+    logic [PHASE_W-1:0] dw;
     phase = err_phase(ST_FOE - 1);
+    ph0 = held(ST_FOE - 1) ? foe_ph0_held : foe_ph0_late;
+    dw = held(ST_FOE - 1) ? foe_dw_held : foe_dw_late;
     for (int i = 0; i < EP4; i++) begin
-      foe_angle_q[i] <= foe_ph0_late + PHASE_W'(4 * i + int'(phase)) * foe_dw_late;
-      sel_q[i] <= x_early[4*i+int'(phase)];
+      foe_angle_q[i] <= ph0 + PHASE_W'(lane(i, phase)) * dw;
+      sel_q[i] <= held(ST_FOE - 1) ? x_held[i] : x_early[live_lane(i, phase)];
     end
   end
 
@@ -203,7 +287,7 @@ module svl_cpr_rotate
       power_im_q[i] <= POWER_W'(sel_prod_q[i].im * sel_prod_q[i].im);
       power_q[i] <= power_re_q[i] + power_im_q[i];
       modulus_q[i] <= radius(
-          tag_i[ST_FOE+4].modulation, tag_i[ST_FOE+4].side.mode, power_q[i]
+          err_tag_i[ST_FOE+4].modulation, err_tag_i[ST_FOE+4].mode, power_q[i]
       ) - power_q[i];
       y_power_q[i] <= y_q[i];
       y_cma_q[i] <= y_power_q[i];
@@ -236,10 +320,11 @@ module svl_cpr_rotate
     logic [1:0] phase;
     phase = err_phase(ST_PHASE);
     for (int i = 0; i < EP4; i++) begin
+      logic [PHASE_W-1:0] total;
+      total = held(ST_PHASE) ? phase_held[i] : phase_i[live_lane(i, phase)];
       // beta plus the table rounding, as the total phase carries it
       beta_trig_q[i] <= trig_table(
-          TABLE_INDEX_W'(
-          (phase_i[4*i+int'(phase)] + foe_angle_late[i]) >> (PHASE_W - TABLE_INDEX_W))
+          TABLE_INDEX_W'((total + foe_angle_late[i]) >> (PHASE_W - TABLE_INDEX_W))
       );
     end
   end
@@ -255,23 +340,34 @@ module svl_cpr_rotate
   always_ff @(posedge clk_i) begin
     logic qam;
     logic [1:0] phase;
-    qam   = tag_i[ST_OUT-1].modulation == MOD_16QAM;
+    qam   = err_tag_i[ST_OUT-1].modulation == MOD_16QAM;
     phase = err_phase(ST_OUT - 1);
     for (int i = 0; i < EP4; i++) begin
       logic signed [PROD_W+1:0] sum_re;
       logic signed [PROD_W+1:0] sum_im;
       logic signed [PROD_W+1:0] upper;  // z >= 2d
       logic signed [PROD_W+1:0] lower;  // z <= -2d, as z is the floor of the sum
-      sum_re = (PROD_W + 2)'(rot_prod_q[4*i+int'(phase)].re_cos) +
-          (PROD_W + 2)'(rot_prod_q[4*i+int'(phase)].im_sin) + (PROD_W + 2)'(1 << (TRIG_SHIFT - 1));
-      sum_im = (PROD_W + 2)'(rot_prod_q[4*i+int'(phase)].im_cos) -
-          (PROD_W + 2)'(rot_prod_q[4*i+int'(phase)].re_sin) + (PROD_W + 2)'(1 << (TRIG_SHIFT - 1));
+      sym_t z_late;  // a later quarter, decided on its rounded output
+      sum_re = (PROD_W + 2)'(rot_prod_q[live_lane(i, phase)].re_cos) + (PROD_W + 2)
+          '(rot_prod_q[live_lane(i, phase)].im_sin) + (PROD_W + 2)'(1 << (TRIG_SHIFT - 1));
+      sum_im = (PROD_W + 2)'(rot_prod_q[live_lane(i, phase)].im_cos) - (PROD_W + 2)
+          '(rot_prod_q[live_lane(i, phase)].re_sin) + (PROD_W + 2)'(1 << (TRIG_SHIFT - 1));
       upper = (PROD_W + 2)'((2 * SYM_QAM_D) << TRIG_SHIFT);
       lower = -(PROD_W + 2)'((2 * SYM_QAM_D - 1) << TRIG_SHIFT);
-      neg_re_q[i]   <= sum_re < 0;
-      neg_im_q[i]   <= sum_im < 0;
-      outer_re_q[i] <= qam && (sum_re >= upper || sum_re < lower);
-      outer_im_q[i] <= qam && (sum_im >= upper || sum_im < lower);
+      z_late = (phase == 2'd1) ? z_o[EP4+i] : z_held[i];
+      if (held(ST_OUT - 1)) begin
+        neg_re_q[i] <= z_late.re < 0;
+        neg_im_q[i] <= z_late.im < 0;
+        outer_re_q[i] <= qam && (z_late.re >= SYM_W'(2 * SYM_QAM_D) ||
+                                 z_late.re <= -SYM_W'(2 * SYM_QAM_D));
+        outer_im_q[i] <= qam && (z_late.im >= SYM_W'(2 * SYM_QAM_D) ||
+                                 z_late.im <= -SYM_W'(2 * SYM_QAM_D));
+      end else begin
+        neg_re_q[i]   <= sum_re < 0;
+        neg_im_q[i]   <= sum_im < 0;
+        outer_re_q[i] <= qam && (sum_re >= upper || sum_re < lower);
+        outer_im_q[i] <= qam && (sum_im >= upper || sum_im < lower);
+      end
     end
   end
 
@@ -288,7 +384,7 @@ module svl_cpr_rotate
 
   always_ff @(posedge clk_i) begin
     logic qam;
-    qam = tag_i[ST_OUT-1].modulation == MOD_16QAM;
+    qam = err_tag_i[ST_OUT-1].modulation == MOD_16QAM;
     for (int i = 0; i < EP4; i++) begin
       if (qam) begin
         level_q[i].cos  <= LEVEL_W'(beta_trig_q[i].cos * DD_LEVEL_QAM);
@@ -346,7 +442,7 @@ module svl_cpr_rotate
           (ERR_SUM_W'(y_late[i].re) <<< TRIG_SHIFT);
       sum_im = re_sin + im_cos + ERR_SUM_W'(1 << (TRIG_SHIFT - 1)) -
           (ERR_SUM_W'(y_late[i].im) <<< TRIG_SHIFT);
-      unique case (tag_i[ST_OUT].side.mode)
+      unique case (err_tag_i[ST_OUT].mode)
         ERR_CMA, ERR_RDE: err_o[i] <= cma_late[i];
         ERR_DD: begin
           err_o[i].re <= SYM_W'(sat(64'(sum_re >>> TRIG_SHIFT), SYM_W));
