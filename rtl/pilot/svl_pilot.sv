@@ -2,7 +2,8 @@
 module svl_pilot
   import svl_pkg::*;
 #(
-    parameter int P = 32
+    parameter int P     = 32,
+    parameter int EQ_FD = 0    // X/Y realignment of up to 12 symbols, one more cycle
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -22,7 +23,10 @@ module svl_pilot
 
   `include "svl_assert.svh"
 
-  localparam int LAT = lat_pilot(P);
+  localparam int LAT = lat_pilot(P, EQ_FD);
+  localparam int LAT_BASE = lat_pilot(P);  // record and data delay, the same in every build
+  localparam int REACH = (EQ_FD != 0) ? 12 : 2;  // largest X/Y realignment in symbols
+  localparam int SHIFT_W = $clog2(REACH + 1);
   localparam int SLOTS = (P + PILOT_MIN - 1) / PILOT_MIN;
   localparam int POS_W = $clog2(PILOT_MAX + 1);
   localparam int OFF_W = $clog2(PILOT_MAX);
@@ -258,13 +262,13 @@ module svl_pilot
         (near && (prbs_in == next_pilot(ahead) || next_pilot(prbs_in) == ahead));
   endfunction
 
-  logic [IDX_W-1:0]      off_gap;  // (off_Y - off_X) mod S
-  logic                  y_late;
-  logic                  y_early;
-  logic                  swap_q;
-  logic                  swap_d;
-  logic [      1:0][1:0] shift_q;
-  logic [      1:0][1:0] shift_d;
+  logic [IDX_W-1:0]              off_gap;  // (off_Y - off_X) mod S
+  logic                          y_late;
+  logic                          y_early;
+  logic                          swap_q;
+  logic                          swap_d;
+  logic [      1:0][SHIFT_W-1:0] shift_q;
+  logic [      1:0][SHIFT_W-1:0] shift_d;
 
   always_comb begin
     logic [8:0] ahead_x;
@@ -275,8 +279,8 @@ module svl_pilot
     if (off[1] < off[0]) begin
       off_gap = off_gap + spacing_now;
     end
-    y_late  = off_gap == IDX_W'(1) || off_gap == IDX_W'(2);
-    y_early = off_gap == spacing_now - IDX_W'(1) || off_gap == spacing_now - IDX_W'(2);
+    y_late  = off_gap >= IDX_W'(1) && off_gap <= IDX_W'(REACH);
+    y_early = off_gap >= spacing_now - IDX_W'(REACH) && off_gap <= spacing_now - IDX_W'(1);
     ahead_x = advance_256(prbs[0]);
     ahead_y = advance_256(prbs[1]);
 
@@ -292,9 +296,9 @@ module svl_pilot
       end
       shift_d = '0;
       if (y_late) begin
-        shift_d[0] = 2'(off_gap);
+        shift_d[0] = SHIFT_W'(off_gap);
       end else if (y_early) begin
-        shift_d[1] = 2'(spacing_now - off_gap);
+        shift_d[1] = SHIFT_W'(spacing_now - off_gap);
       end
     end
   end
@@ -310,17 +314,17 @@ module svl_pilot
   end
 
   // BLOCK RECORD
-  localparam int RECORDS = LAT - 5;  // R5 to R(L-1)
+  localparam int RECORDS = LAT_BASE - 5;  // R5 to R(L-1)
 
   typedef struct packed {
-    logic                   valid;
-    logic [SEQ_W-1:0]       seq;
-    logic                   swap;
-    logic                   diff;
-    logic [1:0][1:0]        shift;
-    logic [1:0]             lock;
-    logic [1:0][P-1:0]      flag;
-    logic [1:0][P-1:0][1:0] rot;
+    logic                    valid;
+    logic [SEQ_W-1:0]        seq;
+    logic                    swap;
+    logic                    diff;
+    logic [1:0][SHIFT_W-1:0] shift;
+    logic [1:0]              lock;
+    logic [1:0][P-1:0]       flag;
+    logic [1:0][P-1:0][1:0]  rot;
   } record_t;
 
   record_t               record_new;
@@ -400,7 +404,7 @@ module svl_pilot
 
   svl_pipe #(
       .WIDTH($bits(data_in)),
-      .DEPTH(LAT - 1)
+      .DEPTH(LAT_BASE - 1)
   ) u_data_pipe (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -454,55 +458,109 @@ module svl_pilot
     logic       flag;
   } lane_t;
 
-  record_t              record_out;
-  lane_t   [1:0][P-1:0] whole;
-  lane_t   [1:0][P-1:0] shifted;
-  lane_t   [1:0][  1:0] tail_q;  // lanes P-2 and P-1 of the previous valid block
-  logic    [1:0][  1:0] ref_d;
-  logic    [1:0][  1:0] ref_q;  // quadrant of the last data symbol per output
-  sym_t    [1:0][P-1:0] sym_d;
-  sym_t    [1:0][P-1:0] sym_q;
-  logic    [1:0][P-1:0] flag_d;
-  logic    [1:0][P-1:0] flag_q;
-  logic    [1:0]        lock_d;
-  logic    [1:0]        lock_q;
+  // Fields of the record that the output register reads
+  typedef struct packed {
+    logic       valid;
+    logic       swap;
+    logic       diff;
+    logic [1:0] lock;
+  } out_ctl_t;
+
+  record_t                   record_out;
+  out_ctl_t                  out_ctl;
+  out_ctl_t                  out_ctl_use;
+  lane_t    [1:0][    P-1:0] whole;
+  lane_t    [1:0][    P-1:0] shifted;
+  lane_t    [1:0][    P-1:0] shifted_use;
+  lane_t    [1:0][REACH-1:0] tail_q;  // lanes P-REACH to P-1 of the previous valid block
+  logic     [1:0][      1:0] ref_d;
+  logic     [1:0][      1:0] ref_q;  // quadrant of the last data symbol per output
+  sym_t     [1:0][    P-1:0] sym_d;
+  sym_t     [1:0][    P-1:0] sym_q;
+  logic     [1:0][    P-1:0] flag_d;
+  logic     [1:0][    P-1:0] flag_q;
+  logic     [1:0]            lock_d;
+  logic     [1:0]            lock_q;
 
   assign record_out = record_fix[RECORDS-1];
 
+  // REALIGNMENT
   always_comb begin
+    out_ctl.valid = record_out.valid;
+    out_ctl.swap  = record_out.swap;
+    out_ctl.diff  = record_out.diff;
+    out_ctl.lock  = record_out.lock;
     for (int p = 0; p < 2; p++) begin
       for (int k = 0; k < P; k++) begin
-        whole[p][k].sym  = data_out[p][k];
-        whole[p][k].rot  = record_out.rot[p][k];
+        whole[p][k].sym = data_out[p][k];
+        whole[p][k].rot = record_out.rot[p][k];
         whole[p][k].flag = record_out.flag[p][k];
-        unique case (record_out.shift[p])
-          2'd1: shifted[p][k] = (k >= 1) ? whole[p][(k+P-1)%P] : tail_q[p][1];
-          2'd2: shifted[p][k] = (k >= 2) ? whole[p][(k+P-2)%P] : tail_q[p][k%2];
-          default: shifted[p][k] = whole[p][k];
-        endcase
+        shifted[p][k] = whole[p][k];
+        for (int s = 1; s <= REACH; s++) begin
+          if (record_out.shift[p] == SHIFT_W'(s)) begin
+            shifted[p][k] = (k >= s) ? whole[p][(k+P-s)%P] : tail_q[p][(REACH-s+k)%REACH];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (record_out.valid) begin
+      for (int p = 0; p < 2; p++) begin
+        tail_q[p] <= whole[p][P-1-:REACH];
+      end
+    end
+  end
+
+  // The wide shift of the frequency-domain builds takes a register of its own.
+  if (EQ_FD != 0) begin : g_shift_reg
+    lane_t    [1:0][P-1:0] shifted_q;
+    out_ctl_t              out_ctl_q;
+
+    always_ff @(posedge clk_i) begin
+      shifted_q <= shifted;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_ctl_q <= '0;
+      end else begin
+        out_ctl_q <= out_ctl;
       end
     end
 
+    assign shifted_use = shifted_q;
+    assign out_ctl_use = out_ctl_q;
+  end else begin : g_shift_wire
+    assign shifted_use = shifted;
+    assign out_ctl_use = out_ctl;
+  end
+
+  // OUTPUT REGISTER
+  always_comb begin
     for (int o = 0; o < 2; o++) begin
       int src;
-      src = record_out.swap ? 1 - o : o;
+      src = out_ctl_use.swap ? 1 - o : o;
       for (int k = 0; k < P; k++) begin
         logic [1:0] near_ref;
         logic [1:0] far_ref;
         logic [1:0] amount;
-        near_ref = (k >= 1) ? quadrant(shifted[src][(k+P-1)%P].sym) : ref_q[o];
-        far_ref  = (k >= 2) ? quadrant(shifted[src][(k+P-2)%P].sym) : ref_q[o];
-        if (record_out.diff && !shifted[src][k].flag) begin
-          amount = (k >= 1 && shifted[src][(k+P-1)%P].flag) ? far_ref : near_ref;
+        near_ref = (k >= 1) ? quadrant(shifted_use[src][(k+P-1)%P].sym) : ref_q[o];
+        far_ref  = (k >= 2) ? quadrant(shifted_use[src][(k+P-2)%P].sym) : ref_q[o];
+        if (out_ctl_use.diff && !shifted_use[src][k].flag) begin
+          amount = (k >= 1 && shifted_use[src][(k+P-1)%P].flag) ? far_ref : near_ref;
         end else begin
-          amount = shifted[src][k].rot;
+          amount = shifted_use[src][k].rot;
         end
-        sym_d[o][k]  = rotate(shifted[src][k].sym, amount);
-        flag_d[o][k] = record_out.valid && shifted[src][k].flag;
+        sym_d[o][k]  = rotate(shifted_use[src][k].sym, amount);
+        flag_d[o][k] = out_ctl_use.valid && shifted_use[src][k].flag;
       end
-      lock_d[o] = record_out.valid && record_out.lock[src];
-      ref_d[o] = shifted[src][P-1].flag ? quadrant(shifted[src][P-2].sym) :
-          quadrant(shifted[src][P-1].sym);
+      lock_d[o] = out_ctl_use.valid && out_ctl_use.lock[src];
+      ref_d[o] = shifted_use[src][P-1].flag ? quadrant(shifted_use[src][P-2].sym) :
+          quadrant(shifted_use[src][P-1].sym);
     end
   end
 
@@ -514,16 +572,11 @@ module svl_pilot
     if (!rst_ni) begin
       flag_q <= '0;
       lock_q <= '0;
-      tail_q <= '0;
       ref_q  <= '0;
     end else begin
       flag_q <= flag_d;
       lock_q <= lock_d;
-      if (record_out.valid) begin
-        for (int p = 0; p < 2; p++) begin
-          tail_q[p][0] <= whole[p][P-2];
-          tail_q[p][1] <= whole[p][P-1];
-        end
+      if (out_ctl_use.valid) begin
         ref_q <= ref_d;
       end
     end
@@ -550,10 +603,12 @@ module svl_pilot
     end
   end
 
-  `SVL_ASSERT_INIT(a_lat_room, LAT >= 7)
+  `SVL_ASSERT_INIT(a_lat_room, LAT_BASE >= 7 && LAT == LAT_BASE + (EQ_FD != 0 ? LAT_PILOT_FD : 0))
+  `SVL_ASSERT_INIT(a_reach_unambiguous, 2 * REACH < PILOT_MIN && REACH <= P)
   `SVL_ASSERT(a_lock_valid, side_o.valid || lock_o == '0, clk_i, rst_ni)
   `SVL_ASSERT(a_shift_one_side, shift_q[0] == '0 || shift_q[1] == '0, clk_i, rst_ni)
-  `SVL_ASSERT(a_shift_range, shift_q[0] <= 2'd2 && shift_q[1] <= 2'd2, clk_i, rst_ni)
+  `SVL_ASSERT(a_shift_range, shift_q[0] <= SHIFT_W'(REACH) && shift_q[1] <= SHIFT_W'(REACH), clk_i,
+              rst_ni)
   `SVL_ASSERT(a_flags_valid, side_o.valid || (flag_x_o == '0 && flag_y_o == '0), clk_i, rst_ni)
   `SVL_ASSERT(a_flag_count, $countones(flag_x_o) <= SLOTS && $countones(flag_y_o) <= SLOTS, clk_i,
               rst_ni)
