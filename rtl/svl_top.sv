@@ -63,13 +63,16 @@ module svl_top
   mon_snap_t               snap;
   logic      [  IRQ_N-1:0] irq_src;
   logic                    tap_snap;
-  logic      [        5:0] tap_addr;
+  logic                    tap_we;
+  logic      [        8:0] tap_addr;
+  logic      [       31:0] tap_wdata;
   logic      [       31:0] tap_rdata;
   stat_fe_t                fe_stat;
   stat_cpr_t               cpr_stat;
 
   svl_regs #(
-      .P(P)
+      .P    (P),
+      .EQ_FD(EQ_FD)
   ) u_regs (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -93,7 +96,9 @@ module svl_top
       .coef_rdata_i (coef_rdata),
       .cd_bank_use_i(cd_bank_use),
       .tap_snap_o   (tap_snap),
+      .tap_we_o     (tap_we),
       .tap_addr_o   (tap_addr),
+      .tap_wdata_o  (tap_wdata),
       .tap_rdata_i  (tap_rdata),
       .los_i        (fe_stat.los),
       .cpr_lock_i   (cpr_stat.lock),
@@ -281,10 +286,14 @@ module svl_top
       .centroid_o      (eq_centroid),
       .centroid_valid_o(eq_centroid_valid),
       .tap_snap_i      (tap_snap),
-      .tap_addr_i      (tap_addr),
+      .tap_addr_i      (tap_addr[5:0]),
       .tap_rdata_o     (tap_rdata),
       .stat_o          (eq_stat)
   );
+
+  // The 15-tap equalizer has a read-only window of 60 words.
+  logic [$bits(tap_wdata)+3:0] tap_port_unused;
+  assign tap_port_unused = {tap_we, tap_wdata, tap_addr[8:6]};
 
   // FREQUENCY OFFSET
   sym_t      [      P-1:0] foe_x;
@@ -320,7 +329,8 @@ module svl_top
   stat_pilot_t         pl_stat;
 
   svl_cpr #(
-      .P(P)
+      .P    (P),
+      .EQ_FD(EQ_FD)
   ) u_cpr (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -352,7 +362,8 @@ module svl_top
   side_t         pl_side;
 
   svl_pilot #(
-      .P(P)
+      .P    (P),
+      .EQ_FD(EQ_FD)
   ) u_pilot (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
@@ -405,7 +416,7 @@ module svl_top
       .rst_ni    (rst_n),
       .restart_i (restart),
       .snapshot_i(snapshot),
-      .dd_en_i   (cfg.eq.dd_en),
+      .dd_en_i   ((EQ_FD != 0) ? cfg.fdeq.dd_en : cfg.eq.dd_en),
       .mod_i     (cfg.mod),
       .fe_i      (fe_stat),
       .tl_i      (tl_stat),

@@ -2,7 +2,8 @@
 module svl_regs
   import svl_pkg::*;
 #(
-    parameter int P = 32
+    parameter int P     = 32,
+    parameter int EQ_FD = 0    // frequency-domain equalizer registers in place of the 15-tap ones
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,9 +29,11 @@ module svl_regs
     output coef_t                   coef_wdata_o,
     input  coef_t                   coef_rdata_i,
     input  logic                    cd_bank_use_i,
-    // equalizer tap snapshot
+    // equalizer tap snapshot and tap writes
     output logic                    tap_snap_o,
-    output logic      [        5:0] tap_addr_o,
+    output logic                    tap_we_o,
+    output logic      [        8:0] tap_addr_o,
+    output logic      [       31:0] tap_wdata_o,
     input  logic      [       31:0] tap_rdata_i,
     // drain and status
     input  logic                    los_i,
@@ -62,6 +65,8 @@ module svl_regs
   localparam logic [3:0] REOPEN_SHIFT_RESET = 4'd9;
   localparam logic [11:0] REOPEN_COUNT_RESET = 12'd64;
   localparam logic [15:0] TL_ACQ_TIMEOUT_RESET = (P == 32) ? 16'd1024 : 16'd384;
+  localparam logic [3:0] U_LOG2_MIN = 4'(FD_U_MIN_LOG2);
+  localparam logic [3:0] U_LOG2_MAX = 4'(FD_U_MAX_LOG2);
 
   // ADDRESS MAP
   localparam int unsigned WordW = APB_AW - 2;
@@ -106,7 +111,14 @@ module svl_regs
   localparam word_addr_t AddrSnapLast = word_addr_t'('h160 >> 2);
   localparam word_addr_t AddrTapFirst = word_addr_t'('h200 >> 2);
   localparam word_addr_t AddrCoefFirst = word_addr_t'('h400 >> 2);
+  localparam word_addr_t AddrFdTapFirst = word_addr_t'('h800 >> 2);
+  localparam word_addr_t AddrFdCtrl = word_addr_t'('hC40 >> 2);
+  localparam word_addr_t AddrFdCmaLen = word_addr_t'('hC44 >> 2);
+  localparam word_addr_t AddrFdConv = word_addr_t'('hC48 >> 2);
+  localparam word_addr_t AddrFdRdeLen = word_addr_t'('hC4C >> 2);
+  localparam word_addr_t AddrFdCorr = word_addr_t'('hC50 >> 2);
   localparam int TapWords = 4 * EQ_TAPS;
+  localparam int FdTapWords = 4 * FD_TAPS;
 
   localparam int CtrlCommit = 0;
   localparam int CtrlSwap = 1;
@@ -142,16 +154,30 @@ module svl_regs
     cfg.tl.cent_shift = 5'd5;
     cfg.tl.cent_dead = 8'd128;
     cfg.tl.acq_timeout = TL_ACQ_TIMEOUT_RESET;
-    cfg.eq.dd_en = 1'b1;
-    cfg.eq.mu_cma_shift = MU_CMA_RESET;
-    cfg.eq.mu_dd_shift = MU_DD_RESET;
-    cfg.eq.cma_x_updates = 16'd256;
-    cfg.eq.cma_xy_updates = 16'd256;
-    cfg.eq.mu_rde_shift = MU_RDE_RESET;
-    cfg.eq.rde_updates = 16'd256;
-    cfg.eq.conv_thresh = 16'd4096;
-    cfg.eq.conv_count = 8'd8;
-    cfg.eq.corr_thresh = 16'd32768;
+    if (EQ_FD == 0) begin
+      cfg.eq.dd_en = 1'b1;
+      cfg.eq.mu_cma_shift = MU_CMA_RESET;
+      cfg.eq.mu_dd_shift = MU_DD_RESET;
+      cfg.eq.cma_x_updates = 16'd256;
+      cfg.eq.cma_xy_updates = 16'd256;
+      cfg.eq.mu_rde_shift = MU_RDE_RESET;
+      cfg.eq.rde_updates = 16'd256;
+      cfg.eq.conv_thresh = 16'd4096;
+      cfg.eq.conv_count = 8'd8;
+      cfg.eq.corr_thresh = 16'd32768;
+    end else begin
+      cfg.fdeq.dd_en = 1'b1;
+      cfg.fdeq.u_log2 = U_LOG2_MIN;
+      cfg.fdeq.mu_cma_shift = MU_CMA_RESET;
+      cfg.fdeq.mu_dd_shift = MU_DD_RESET;
+      cfg.fdeq.mu_rde_shift = MU_RDE_RESET;
+      cfg.fdeq.cma_x_updates = 16'd256;
+      cfg.fdeq.cma_xy_updates = 16'd256;
+      cfg.fdeq.rde_updates = 16'd256;
+      cfg.fdeq.conv_thresh = 16'd4096;
+      cfg.fdeq.conv_count = 8'd8;
+      cfg.fdeq.corr_thresh = 16'd32768;
+    end
     cfg.foe.en = 1'b1;
     cfg.foe.win_log2 = 4'd4;
     cfg.foe.avg_shift = 4'd3;
@@ -267,9 +293,34 @@ module svl_regs
         word[24]    = cfg.pilot.diff_en;
       end
       AddrDemapCtrl: word[3:0] = cfg.demap.noise_shift;
+      AddrFdCtrl: begin
+        word[0]     = cfg.fdeq.freeze;
+        word[1]     = cfg.fdeq.dd_en;
+        word[7:4]   = cfg.fdeq.u_log2;
+        word[12:8]  = cfg.fdeq.mu_cma_shift;
+        word[20:16] = cfg.fdeq.mu_dd_shift;
+        word[28:24] = cfg.fdeq.mu_rde_shift;
+      end
+      AddrFdCmaLen: begin
+        word[15:0]  = cfg.fdeq.cma_x_updates;
+        word[31:16] = cfg.fdeq.cma_xy_updates;
+      end
+      AddrFdConv: begin
+        word[15:0]  = cfg.fdeq.conv_thresh;
+        word[23:16] = cfg.fdeq.conv_count;
+      end
+      AddrFdRdeLen:  word[15:0] = cfg.fdeq.rde_updates;
+      AddrFdCorr:    word[15:0] = cfg.fdeq.corr_thresh;
       default:       word = '0;
     endcase
     return word;
+  endfunction
+
+  // U is stored within its range, so a read shows the interval in use.
+  function automatic logic [3:0] u_limit(logic [3:0] value);
+    if (value < U_LOG2_MIN) return U_LOG2_MIN;
+    if (value > U_LOG2_MAX) return U_LOG2_MAX;
+    return value;
   endfunction
 
   function automatic cfg_t cfg_write(cfg_t cfg, word_addr_t addr, logic [31:0] word);
@@ -370,6 +421,24 @@ module svl_regs
         next.pilot.diff_en    = word[24];
       end
       AddrDemapCtrl: next.demap.noise_shift = word[3:0];
+      AddrFdCtrl: begin
+        next.fdeq.freeze       = word[0];
+        next.fdeq.dd_en        = word[1];
+        next.fdeq.u_log2       = u_limit(word[7:4]);
+        next.fdeq.mu_cma_shift = word[12:8];
+        next.fdeq.mu_dd_shift  = word[20:16];
+        next.fdeq.mu_rde_shift = word[28:24];
+      end
+      AddrFdCmaLen: begin
+        next.fdeq.cma_x_updates  = word[15:0];
+        next.fdeq.cma_xy_updates = word[31:16];
+      end
+      AddrFdConv: begin
+        next.fdeq.conv_thresh = word[15:0];
+        next.fdeq.conv_count  = word[23:16];
+      end
+      AddrFdRdeLen:  next.fdeq.rde_updates = word[15:0];
+      AddrFdCorr:    next.fdeq.corr_thresh = word[15:0];
       default:       next = cfg;
     endcase
     return next;
@@ -445,6 +514,11 @@ module svl_regs
   logic       is_ctrl;
   logic       is_snap;
   logic       is_tap;
+  logic       is_eq_config;
+  logic       is_fd_config;
+  logic       is_fd_tap;
+  logic       is_absent;  // registers of the equalizer that the build does not have
+  logic       is_tap_window;
   logic       is_coef;
   logic       is_coef_window;
   logic       is_known;
@@ -459,11 +533,22 @@ module svl_regs
           AddrEqCmaLen, AddrFoeCtrl, AddrFoeDw, AddrCprCtrl, AddrPilotCtrl, AddrDemapCtrl,
           AddrFeFracXi, AddrFeFracXq, AddrFeFracYi, AddrFeFracYq, AddrFeLos, AddrFeLosHold,
           AddrTlLock, AddrTlCent, AddrEqConv, AddrEqRdeLen, AddrEqCorr, AddrCprAid, AddrCprNolock,
-          AddrTlAcq, AddrCprReopen:
+          AddrTlAcq, AddrCprReopen, AddrFdCtrl, AddrFdCmaLen, AddrFdConv, AddrFdRdeLen, AddrFdCorr:
       is_config = 1'b1;
       default: is_config = 1'b0;
     endcase
   end
+
+  always_comb begin
+    unique case (word_addr)
+      AddrEqCtrl, AddrEqCmaLen, AddrEqConv, AddrEqRdeLen, AddrEqCorr: is_eq_config = 1'b1;
+      default: is_eq_config = 1'b0;
+    endcase
+  end
+
+  assign is_fd_config = (word_addr >= AddrFdCtrl) && (word_addr <= AddrFdCorr);
+  assign is_fd_tap = (word_addr >= AddrFdTapFirst)
+      && (word_addr < AddrFdTapFirst + word_addr_t'(FdTapWords));
 
   assign is_ctrl = (word_addr == AddrCtrl);
   assign is_snap = (word_addr >= AddrSnapFirst) && (word_addr <= AddrSnapLast);
@@ -473,8 +558,10 @@ module svl_regs
   assign is_coef = is_coef_window && (word_addr - AddrCoefFirst < word_addr_t'(N));
   assign is_read_only = is_snap || is_tap || (word_addr == AddrId) || (word_addr == AddrBuild)
       || (word_addr == AddrLatency) || (word_addr == AddrStatus);
-  assign is_known = is_config || is_read_only || is_coef_window || is_ctrl
+  assign is_known = is_config || is_read_only || is_coef_window || is_ctrl || is_fd_tap
       || (word_addr == AddrIrqStatus) || (word_addr == AddrIrqEnable);
+  assign is_absent = (EQ_FD != 0) ? (is_eq_config || is_tap) : (is_fd_config || is_fd_tap);
+  assign is_tap_window = (EQ_FD != 0) ? is_fd_tap : is_tap;
 
   // STATE
   cfg_t             shadow_q;
@@ -504,7 +591,7 @@ module svl_regs
     if (!is_known) begin
       error = 1'b1;
     end else if (pwrite_i) begin
-      if (is_read_only) begin
+      if (is_read_only || is_absent) begin
         error = 1'b1;
       end else if (is_coef_window && (!is_coef || swap_pending)) begin
         error = 1'b1;
@@ -598,15 +685,17 @@ module svl_regs
 
   always_comb begin
     read_word = '0;
-    if (is_config) begin
+    if (is_absent) begin
+      read_word = '0;
+    end else if (is_config) begin
       read_word = cfg_word(shadow_q, word_addr);
     end else if (is_snap) begin
       read_word = snap_word(snap_i, word_addr);
     end else begin
       unique case (word_addr)
         AddrId: read_word = ID_VALUE;
-        AddrBuild: read_word = {14'd0, 10'(N), 8'(P)};
-        AddrLatency: read_word = 32'(lat_total(P));
+        AddrBuild: read_word = {7'd0, EQ_FD != 0, 6'd0, 10'(N), 8'(P)};
+        AddrLatency: read_word = 32'(lat_total(P, EQ_FD));
         AddrStatus: read_word = status_word;
         AddrIrqStatus: read_word = 32'(irq_status_q);
         AddrIrqEnable: read_word = 32'(irq_enable_q);
@@ -636,7 +725,7 @@ module svl_regs
     if (access && !pwrite_i && !error) begin
       if (is_coef_window) begin
         prdata_o = coef_rdata_i;
-      end else if (is_tap) begin
+      end else if (is_tap_window) begin
         prdata_o = tap_rdata_i;
       end else begin
         prdata_o = rdata_q;
@@ -654,7 +743,15 @@ module svl_regs
   assign coef_wdata_o = coef_t'(merge_strb(coef_rdata_i, pwdata_i, pstrb_i));
 
   // TAP WINDOW
-  assign tap_addr_o = 6'(word_addr - AddrTapFirst);
+  if (EQ_FD != 0) begin : g_fd_taps
+    assign tap_addr_o = 9'(word_addr - AddrFdTapFirst);
+    assign tap_we_o = write_ok && is_fd_tap;
+    assign tap_wdata_o = merge_strb(tap_rdata_i, pwdata_i, pstrb_i);
+  end else begin : g_eq_taps
+    assign tap_addr_o = 9'(word_addr - AddrTapFirst);
+    assign tap_we_o = 1'b0;
+    assign tap_wdata_o = '0;
+  end
 
   // OUTPUTS
   assign cfg_o = active_q;
@@ -669,6 +766,7 @@ module svl_regs
   `SVL_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
   `SVL_ASSERT(a_snapshot_one_cycle, snapshot_o |=> !snapshot_o, clk_i, rst_ni)
   `SVL_ASSERT(a_tap_snap_one_cycle, tap_snap_o |=> !tap_snap_o, clk_i, rst_ni)
+  `SVL_ASSERT(a_tap_write_in_window, tap_we_o |-> access && pwrite_i && is_fd_tap, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
 
