@@ -68,9 +68,16 @@
 #define SVL_SNAP_CPR_LOCK   0x160u
 #define SVL_EQ_TAP(f, t)    (0x200u + 4u * (15u * (uint32_t)(f) + (uint32_t)(t)))
 #define SVL_CD_COEF(k)      (0x400u + 4u * (uint32_t)(k))
+#define SVL_FDEQ_TAP(f, t)  (0x800u + 4u * (65u * (uint32_t)(f) + (uint32_t)(t)))
+#define SVL_FDEQ_CTRL       0xC40u
+#define SVL_FDEQ_CMA_LEN    0xC44u
+#define SVL_FDEQ_CONV       0xC48u
+#define SVL_FDEQ_RDE_LEN    0xC4Cu
+#define SVL_FDEQ_CORR       0xC50u
 
 #define SVL_ID_VALUE        0x53564C01u
 #define SVL_EQ_TAP_WORDS    60u
+#define SVL_FDEQ_TAP_WORDS  260u
 
 /* Field helpers: value v placed at bit position s, field of width n at s */
 #define SVL_FIELD(v, s)     ((uint32_t)(v) << (s))
@@ -80,6 +87,7 @@
 /* BUILD */
 #define SVL_BUILD_P(w)      SVL_GET(w, 0, 8)
 #define SVL_BUILD_N(w)      SVL_GET(w, 8, 10)
+#define SVL_BUILD_EQ_FD     (1u << 24)
 
 /* CTRL */
 #define SVL_CTRL_COMMIT       (1u << 0)
@@ -167,6 +175,24 @@
 #define SVL_EQ_CONV_COUNT(v)  SVL_FIELD((v) & 0xFFu, 16)
 #define SVL_EQ_RDE_UPDATES(v) SVL_FIELD((v) & 0xFFFFu, 0)
 #define SVL_EQ_CORR_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 0)
+
+/* FDEQ_CTRL: U = 2^U_LOG2 valid blocks per update, stored as 5 to 8 */
+#define SVL_FDEQ_FREEZE     (1u << 0)
+#define SVL_FDEQ_DD_EN      (1u << 1)
+#define SVL_FDEQ_U_LOG2(v)  SVL_FIELD((v) & 0xFu, 4)
+#define SVL_FDEQ_MU_CMA(v)  SVL_FIELD((v) & 0x1Fu, 8)
+#define SVL_FDEQ_MU_DD(v)   SVL_FIELD((v) & 0x1Fu, 16)
+#define SVL_FDEQ_MU_RDE(v)  SVL_FIELD((v) & 0x1Fu, 24)
+
+/* FDEQ_CMA_LEN */
+#define SVL_FDEQ_CMA_X_UPDATES(v)  SVL_FIELD((v) & 0xFFFFu, 0)
+#define SVL_FDEQ_CMA_XY_UPDATES(v) SVL_FIELD((v) & 0xFFFFu, 16)
+
+/* FDEQ_CONV, FDEQ_RDE_LEN and FDEQ_CORR */
+#define SVL_FDEQ_CONV_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 0)
+#define SVL_FDEQ_CONV_COUNT(v)  SVL_FIELD((v) & 0xFFu, 16)
+#define SVL_FDEQ_RDE_UPDATES(v) SVL_FIELD((v) & 0xFFFFu, 0)
+#define SVL_FDEQ_CORR_THRESH(v) SVL_FIELD((v) & 0xFFFFu, 0)
 
 /* FOE_CTRL */
 #define SVL_FOE_EN          (1u << 0)
@@ -264,7 +290,7 @@
 #define SVL_SNAP_CPR_LOCK_Y       (1u << 1)
 #define SVL_SNAP_CPR_LOSSES(w)    SVL_GET(w, 8, 8)
 
-/* CD coefficient and equalizer tap words: real part high, imaginary part low */
+/* CD coefficient and equalizer tap words (both windows): real part high, imaginary part low */
 #define SVL_CD_COEF_WORD(re, im) \
   (((uint32_t)(uint16_t)(re) << 16) | (uint32_t)(uint16_t)(im))
 #define SVL_WORD_RE(w)      ((int16_t)SVL_GET(w, 16, 16))

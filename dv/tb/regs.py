@@ -65,6 +65,14 @@ SNAP_LAST = SNAP_CPR_LOCK
 TAP_BASE = 0x200
 TAP_WORDS = 60
 COEF_BASE = 0x400
+FD_TAP_BASE = 0x800
+FD_TAP_WORDS = 260
+FDEQ_CTRL = 0xC40
+FDEQ_CMA_LEN = 0xC44
+FDEQ_CONV = 0xC48
+FDEQ_RDE_LEN = 0xC4C
+FDEQ_CORR = 0xC50
+BUILD_EQ_FD = 1 << 24
 
 # CTRL AND STATUS BITS
 COMMIT = 1 << 0
@@ -159,3 +167,16 @@ def reset_values(p):
     for k in range(TAP_WORDS):
         ro[TAP_BASE + 4 * k] = 0
     return rw, ro
+
+
+def fd_reset_values(p):
+    """Reset value and writable mask of the frequency-domain equalizer registers of an FD build."""
+    small = p == 32
+    return {
+        FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(12 if small else 13, 8),
+                           mu_dd=(12 if small else 13, 16), mu_rde=(13 if small else 14, 24)), 0x1F1F1FF3),
+        FDEQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
+        FDEQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
+        FDEQ_RDE_LEN: (256, 0xFFFF),
+        FDEQ_CORR: (32768, 0xFFFF),
+    }

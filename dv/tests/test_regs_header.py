@@ -13,6 +13,7 @@ from tb.top_env import TopEnv
 HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "svl_regs.h")
 ALL_ONES = 0xFFFFFFFF
 TAPS = 15
+FD_TAPS = 65
 FILTERS = 4
 LANE_COUNT = 4
 FRAC_TAPS = 4
@@ -48,6 +49,17 @@ FIELDS = {
     "IRQ_ENABLE": ["IRQ_DROP", "IRQ_PILOT_LOSS", "IRQ_TL_LOSS", "IRQ_LOS", "IRQ_CPR_LOSS"],
     "FE_DESKEW": [f"FE_DESKEW_LANE_{lane}" for lane in range(LANE_COUNT)],
 }
+# The registers of the frequency-domain equalizer, which a 15-tap build does not have
+FD_FIELDS = {
+    "FDEQ_CTRL": ["FDEQ_FREEZE", "FDEQ_DD_EN", "FDEQ_U_LOG2", "FDEQ_MU_CMA", "FDEQ_MU_DD", "FDEQ_MU_RDE"],
+    "FDEQ_CMA_LEN": ["FDEQ_CMA_X_UPDATES", "FDEQ_CMA_XY_UPDATES"],
+    "FDEQ_CONV": ["FDEQ_CONV_THRESH", "FDEQ_CONV_COUNT"],
+    "FDEQ_RDE_LEN": ["FDEQ_RDE_UPDATES"],
+    "FDEQ_CORR": ["FDEQ_CORR_THRESH"],
+}
+# A write stores U_LOG2 limited to 5 .. 8, so the other fields of FDEQ_CTRL read back with U_LOG2 at 5
+FD_LIMITED = {"FDEQ_U_LOG2": 8 << 4}
+FD_U_FLOOR = 5 << 4
 FRAC_WORDS = ("FE_FRAC_XI", "FE_FRAC_XQ", "FE_FRAC_YI", "FE_FRAC_YQ")
 for _word in FRAC_WORDS:
     FIELDS[_word] = [f"FE_FRAC_TAP_{k}" for k in range(FRAC_TAPS)]
@@ -86,6 +98,7 @@ READ_FLAGS = {
     "SNAP_FE_LOS": 1 << 0, "SNAP_TL_ACQ_DONE": 1 << 0, "SNAP_TL_LOCK": 1 << 1,
     "SNAP_PILOT_LOCK_X": 1 << 0, "SNAP_PILOT_LOCK_Y": 1 << 1,
     "SNAP_CPR_LOCK_X": 1 << 0, "SNAP_CPR_LOCK_Y": 1 << 1,
+    "BUILD_EQ_FD": regs.BUILD_EQ_FD,
 }
 HELPERS = {"FIELD", "GET", "GET16"}
 
@@ -127,6 +140,9 @@ def compile_table(objects, functions, n):
     for f in range(FILTERS):
         for t in range(TAPS):
             lines.append(f'printf("EQ_TAP_{f}_{t} %lu\\n", (unsigned long)SVL_EQ_TAP({f}, {t}));')
+    for f in range(FILTERS):
+        for t in range(FD_TAPS):
+            lines.append(f'printf("FDEQ_TAP_{f}_{t} %lu\\n", (unsigned long)SVL_FDEQ_TAP({f}, {t}));')
     for k in (0, n - 1):
         lines.append(f'printf("CD_COEF_{k} %lu\\n", (unsigned long)SVL_CD_COEF({k}));')
     lines.append('printf("CD_COEF_WORD_RE %lu\\n", (unsigned long)SVL_CD_COEF_WORD(-1, 0));')
@@ -206,6 +222,16 @@ def header_against_map(p):
         problems.append(f"SVL_ID_VALUE is 0x{table['ID_VALUE']:08X}")
     if table["EQ_TAP_WORDS"] != regs.TAP_WORDS:
         problems.append(f"SVL_EQ_TAP_WORDS is {table['EQ_TAP_WORDS']}")
+    for f in range(FILTERS):
+        for t in range(FD_TAPS):
+            want = regs.FD_TAP_BASE + 4 * (FD_TAPS * f + t)
+            if table[f"FDEQ_TAP_{f}_{t}"] != want:
+                problems.append(f"SVL_FDEQ_TAP({f}, {t}) is 0x{table[f'FDEQ_TAP_{f}_{t}']:03X}, the map has 0x{want:03X}")
+    if table["FDEQ_TAP_WORDS"] != regs.FD_TAP_WORDS:
+        problems.append(f"SVL_FDEQ_TAP_WORDS is {table['FDEQ_TAP_WORDS']}")
+    for register in FD_FIELDS:
+        if table.get(register) != getattr(regs, register):
+            problems.append(f"SVL_{register} is {table.get(register)}, the register map has 0x{getattr(regs, register):03X}")
 
     # Control, status and interrupt bits
     for name, want in FLAGS.items():
@@ -214,9 +240,10 @@ def header_against_map(p):
 
     # Every write-side macro belongs to a register, and the fields of a register tile its writable bits
     known = {name for fields in FIELDS.values() for name in fields} | set(FLAGS) | set(offsets)
-    known |= {"ID_VALUE", "EQ_TAP_WORDS", "MODE_QPSK", "MODE_16QAM"} | set(READ_FLAGS)
+    known |= {name for fields in FD_FIELDS.values() for name in fields}
+    known |= {"ID_VALUE", "EQ_TAP_WORDS", "FDEQ_TAP_WORDS", "MODE_QPSK", "MODE_16QAM"} | set(READ_FLAGS)
     handled = set(READ_FIELDS) | set(READ_POL_FIELDS) | HELPERS | {"FE_FRAC", "FE_DESKEW_LANE", "FE_FRAC_TAP",
-                                                                   "EQ_TAP", "CD_COEF", "CD_COEF_WORD"}
+                                                                   "EQ_TAP", "FDEQ_TAP", "CD_COEF", "CD_COEF_WORD"}
     for name in objects + [name for name, params in functions.items() if params == ["v"]]:
         if name not in known:
             problems.append(f"SVL_{name} is in no register of this check")
@@ -250,6 +277,16 @@ def header_against_map(p):
             union |= bits
         if union != mask:
             problems.append(f"the header fields of {register} cover 0x{union:08X}, its writable bits are 0x{mask:08X}")
+    fd_rw = regs.fd_reset_values(p)
+    for register, fields in FD_FIELDS.items():
+        mask = fd_rw[getattr(regs, register)][1]
+        union = 0
+        for name in fields:
+            if union & table[name]:
+                problems.append(f"SVL_{name} overlaps another field of {register}")
+            union |= table[name]
+        if union != mask:
+            problems.append(f"the header fields of {register} cover 0x{union:08X}, its writable bits are 0x{mask:08X}")
     return table, problems
 
 
@@ -271,6 +308,7 @@ async def test_regs_header(dut):
     build = await env.read(table["BUILD"])
     fields = [(build & reader_mask(table, name)) >> READ_FIELDS[name][0] for name in ("BUILD_P", "BUILD_N")]
     assert fields == [p, n], f"BUILD 0x{build:08X} reads P = {fields[0]} and N = {fields[1]} through the header"
+    fd_build = bool(build & table["BUILD_EQ_FD"])
     for register, fields in FIELDS.items():
         address = table[register]
         for name in fields:
@@ -280,6 +318,25 @@ async def test_regs_header(dut):
             if got != table[name]:
                 problems.append(f"{register} keeps 0x{got:08X} of SVL_{name} = 0x{table[name]:08X}")
         await env.write(address, rw[getattr(regs, register)][0])
+
+    # The FDEQ fields in an FD build, and in a 15-tap build registers that read zero and refuse writes
+    fd_rw = regs.fd_reset_values(p)
+    for register, fields in FD_FIELDS.items():
+        address = table[register]
+        for name in fields:
+            if fd_build:
+                await env.write(address, 0)
+                await env.write(address, table[name])
+                got = await env.read(address)
+                want = FD_LIMITED.get(name, table[name] | (FD_U_FLOOR if register == "FDEQ_CTRL" else 0))
+            else:
+                await env.write(address, table[name], error=True)
+                got = await env.read(address)
+                want = 0
+            if got != want:
+                problems.append(f"{register} reads 0x{got:08X} after SVL_{name} = 0x{table[name]:08X}, not 0x{want:08X}")
+        if fd_build:
+            await env.write(address, fd_rw[getattr(regs, register)][0])
     await env.write(table["MODE"], table["MODE_16QAM"])
     if await env.read(table["MODE"]) != table["MODE_16QAM"]:
         problems.append("MODE does not keep SVL_MODE_16QAM")
