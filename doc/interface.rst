@@ -438,28 +438,35 @@ other. The cycle of a register access is its access phase.
      - the snapshot holds the taps in force in the access cycle, which may be
        the restart taps
    * - FD builds: a tap snapshot while an update is in flight
-     - the snapshot holds the time-domain taps of the access cycle, with
-       every update accumulated before that cycle and none accumulated in it
-       or later. All 260 words come from one tap set. These taps can be one
-       update ahead of the coefficients that filter the data, because the
-       bank takes them one engine pass later.
+     - the snapshot holds the 260 tap registers as they stand in the access
+       cycle. An update accumulates one filter per cycle, so a snapshot taken
+       during its accumulation holds the filters accumulated in earlier cycles
+       and not the others. The taps can hold one accumulated update that is
+       not yet in force, because the bank takes them one engine pass later.
    * - FD builds: a tap write while an update is in flight
-     - the tap takes the written value at the end of the access cycle, and
-       every update not accumulated before that cycle is discarded whole, so
-       no update is applied in part or to the written tap. No block is marked
-       until a tap transform of the written taps has been put in the active
-       bank. The next update starts from the written taps.
+     - the tap takes the written value at the end of the access cycle and
+       overrides an accumulation or a seed of the same tap in that cycle. The
+       accumulations of the update in flight in earlier cycles and in the
+       write's own cycle stand. The rest of that update is dropped (no later
+       accumulation, decision, bank write or flip). No block is marked until
+       the taps as they stand after the write have been transformed into the
+       inactive bank and the bank has been made active, and the written value
+       filters the data from then on.
    * - FD builds: a tap write in the cycle in which a restart (relock, LOS or
        timing acquisition time-out) reaches the equalizer
      - the start taps win and the write is lost
-   * - FD builds: a commit that changes ``FDEQ_CTRL.U_LOG2``,
-       ``FDEQ_CTRL.DD_EN`` or ``MODE`` while an update is in flight
-     - the equalizer switches when the first block of the new epoch reaches
-       it. Every update whose marked block belongs to the old epoch and that
-       has not accumulated by then is discarded whole, and the taps keep their
-       values. Each update is computed with the settings of its marked
-       block's epoch alone. Blocks are marked when the count of valid blocks
-       since the last restart is a multiple of the U of their own epoch.
+   * - FD builds: a commit that changes ``MODE`` while an update is in flight
+     - every update marked before the new format reaches the equalizer's
+       update logic does nothing more, except the one that loads the new
+       format, and marking is held until a bank of the taps after the change
+       is in force (``doc/units/svl_fdeq.rst``, Update epoch)
+   * - FD builds: a commit that changes ``FDEQ_CTRL.U_LOG2`` or another
+       FDEQ field while an update is in flight
+     - the updates in flight continue. A new U takes effect at the first
+       engine round that starts with a block of the new epoch, and the other
+       fields with the first update whose marked block belongs to the new
+       epoch. Marks keep the numbering of blocks from reset, which a restart
+       does not change (``doc/units/svl_fdeq.rst``, Marking).
    * - FD builds: a relock while a coefficient bank is being written
      - the restart loads both banks with the transform of the start taps in
        one cycle and discards the update in flight together with its bank

@@ -563,7 +563,7 @@ Register map
    * - 0xC4C
      - FDEQ_RDE_LEN
      - RW
-     - 256
+     - 64
      - RDE updates 15:0, FD builds only
    * - 0xC50
      - FDEQ_CORR
@@ -626,12 +626,12 @@ estimator on, V&V off and the DPLL on.
    * - TL_ACQ
      - TIMEOUT 1024 (small) or 384 (large)
    * - FDEQ_CTRL
-     - FREEZE 0, DD_EN 1, U_LOG2 5, MU_CMA_SHIFT 12 (small) or 13 (large), MU_DD_SHIFT 12 (small) or 13
-       (large), MU_RDE_SHIFT 13 (small) or 14 (large)
+     - FREEZE 0, DD_EN 1, U_LOG2 5, MU_CMA_SHIFT 9 (small) or 10 (large), MU_DD_SHIFT 9 (small) or 10
+       (large), MU_RDE_SHIFT 10 (small) or 11 (large)
    * - FDEQ_CMA_LEN
-     - X-only 256, joint 256
+     - X-only 64, joint 64
    * - FDEQ_CONV
-     - CONV_THRESH 4096, CONV_COUNT 8
+     - CONV_THRESH 4096, CONV_COUNT 4
 
 The FDEQ registers take these values in an FD build and read zero in a
 15-tap build, where the EQ registers keep the values above. An FD build's EQ
