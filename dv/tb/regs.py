@@ -173,10 +173,10 @@ def fd_reset_values(p):
     """Reset value and writable mask of the frequency-domain equalizer registers of an FD build."""
     small = p == 32
     return {
-        FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(12 if small else 13, 8),
-                           mu_dd=(12 if small else 13, 16), mu_rde=(13 if small else 14, 24)), 0x1F1F1FF3),
-        FDEQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
-        FDEQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
-        FDEQ_RDE_LEN: (256, 0xFFFF),
+        FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(9 if small else 10, 8),
+                           mu_dd=(9 if small else 10, 16), mu_rde=(10 if small else 11, 24)), 0x1F1F1FF3),
+        FDEQ_CMA_LEN: (fields(x_only=(64, 0), joint=(64, 16)), 0xFFFFFFFF),
+        FDEQ_CONV: (fields(thresh=(4096, 0), count=(4, 16)), 0xFFFFFF),
+        FDEQ_RDE_LEN: (64, 0xFFFF),
         FDEQ_CORR: (32768, 0xFFFF),
     }

@@ -56,6 +56,9 @@ module svl_regs
   localparam logic [4:0] MU_CMA_RESET = (P == 32) ? 5'd12 : 5'd13;
   localparam logic [4:0] MU_DD_RESET = (P == 32) ? 5'd12 : 5'd13;
   localparam logic [4:0] MU_RDE_RESET = (P == 32) ? 5'd13 : 5'd14;
+  localparam logic [4:0] FD_MU_CMA_RESET = (P == 32) ? 5'd9 : 5'd10;
+  localparam logic [4:0] FD_MU_DD_RESET = (P == 32) ? 5'd9 : 5'd10;
+  localparam logic [4:0] FD_MU_RDE_RESET = (P == 32) ? 5'd10 : 5'd11;
   localparam logic AID_EN_RESET = 1'b1;
   localparam logic [3:0] AID_SHIFT_RESET = 4'd3;
   localparam logic [7:0] AID_COUNT_RESET = 8'd16;
@@ -168,14 +171,14 @@ module svl_regs
     end else begin
       cfg.fdeq.dd_en = 1'b1;
       cfg.fdeq.u_log2 = U_LOG2_MIN;
-      cfg.fdeq.mu_cma_shift = MU_CMA_RESET;
-      cfg.fdeq.mu_dd_shift = MU_DD_RESET;
-      cfg.fdeq.mu_rde_shift = MU_RDE_RESET;
-      cfg.fdeq.cma_x_updates = 16'd256;
-      cfg.fdeq.cma_xy_updates = 16'd256;
-      cfg.fdeq.rde_updates = 16'd256;
+      cfg.fdeq.mu_cma_shift = FD_MU_CMA_RESET;
+      cfg.fdeq.mu_dd_shift = FD_MU_DD_RESET;
+      cfg.fdeq.mu_rde_shift = FD_MU_RDE_RESET;
+      cfg.fdeq.cma_x_updates = 16'd64;
+      cfg.fdeq.cma_xy_updates = 16'd64;
+      cfg.fdeq.rde_updates = 16'd64;
       cfg.fdeq.conv_thresh = 16'd4096;
-      cfg.fdeq.conv_count = 8'd8;
+      cfg.fdeq.conv_count = 8'd4;
       cfg.fdeq.corr_thresh = 16'd32768;
     end
     cfg.foe.en = 1'b1;
