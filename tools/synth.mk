@@ -41,8 +41,11 @@ SYNTH_UNITS = svl_fe svl_cd svl_interp svl_ebuf svl_tloop svl_eq svl_foe svl_cpr
   svl_regs svl_mon
 
 .PHONY: synth synth-unit synth-glue synth-part synth-whole
+# Further parameters of a synth-unit run (SYNTH_PARAMS="EQ_FD=1"), which also name its folder.
+SYNTH_PARAMS ?=
+synth_suffix = $(subst $() ,,$(foreach param,$(SYNTH_PARAMS),_$(subst =,,$(param))))
 synth-unit:
-	$(call synth_run,$(UNIT),P=$(P),$(BUILD)/synth/$(UNIT)_P$(P))
+	$(call synth_run,$(UNIT),$(strip P=$(P) $(SYNTH_PARAMS)),$(BUILD)/synth/$(UNIT)_P$(P)$(synth_suffix))
 
 synth-glue:
 	$(call synth_run,$(TOP),P=$(P),$(BUILD)/synth/$(TOP)_glue_P$(P),$(SYNTH_MACROS) $(SYNTH_UNITS))
