@@ -409,6 +409,11 @@ other. The cycle of a register access is its access phase.
    * - a commit while LOS is set
      - taken as usual. The units switch configuration when the new epoch
        reaches them, and the loops acquire with it once LOS clears.
+   * - a commit that changes ``TL_CTRL.TED_DET``
+     - the timing loop restarts when the new epoch reaches its CD input, as
+       after an acquisition time-out, and acquires in the new form. The units
+       behind the EB restart with it, and ``SNAP_EVENTS`` counts it with the
+       time-outs. A relock or LOS in the same cycle makes it one restart.
    * - a relock while LOS is set
      - no further effect, the loops are already held in restart
    * - a relock whose restart cycle follows the last cycle of LOS

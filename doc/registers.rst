@@ -237,7 +237,7 @@ Register map
      - TL_CTRL
      - RW
      - see below
-     - ACQ_EN 0, ACQ_LOG2 7:4, KP_SHIFT 12:8, KI_SHIFT 20:16, LOCK_WIN_LOG2 27:24
+     - ACQ_EN 0, TED_DET 1, ACQ_LOG2 7:4, KP_SHIFT 12:8, KI_SHIFT 20:16, LOCK_WIN_LOG2 27:24
    * - 0x058
      - EQ_CTRL
      - RW
@@ -500,7 +500,7 @@ estimator on, V&V off and the DPLL on.
    * - FE_AGC_TARGET
      - 32768
    * - TL_CTRL
-     - ACQ_EN 1, ACQ_LOG2 7 (small) or 6 (large), KP_SHIFT 8 (small) or 11 (large), KI_SHIFT 7 (small) or 10
+     - ACQ_EN 1, TED_DET 0, ACQ_LOG2 7 (small) or 6 (large), KP_SHIFT 8 (small) or 11 (large), KI_SHIFT 7 (small) or 10
        (large), LOCK_WIN_LOG2 7 (small) or 5 (large)
    * - EQ_CTRL
      - FREEZE 0, DD_EN 1, MU_CMA_SHIFT 12 (small) or 13 (large), MU_DD_SHIFT 12 (small) or 13 (large),

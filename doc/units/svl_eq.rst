@@ -47,6 +47,9 @@ Ports
    * - ``centroid_o``, ``centroid_valid_o``
      - 16 signed, 1
      - tap centroid, and a one-cycle pulse per tap update
+   * - ``centroid_y_o``, ``centroid_joint_o``
+     - 16 signed, 1
+     - Y-output tap centroid, and high once the set is past the X-only phase
    * - ``tap_snap_i``
      - 1
      - one-cycle pulse, copies all taps into the snapshot bank
@@ -362,6 +365,13 @@ U + 7. ``centroid_o`` holds its value between pulses and is zero after reset
 and restart, which produce no pulse. A centroid still in its pipeline at a
 restart is dropped. ``stat_o.centroid`` equals
 ``centroid_o``.
+
+``centroid_y_o`` is the same moment of the Y-output filters (yx and yy),
+with the same scale, saturation and timing, positive when the Y filters
+weight older samples. ``centroid_joint_o`` is high when the set behind the
+value on ``centroid_o`` was put in force outside the X-only CMA phase. Both
+change in the cycles in which ``centroid_o`` changes and are zero after
+reset and restart.
 
 Tap snapshot
 ------------

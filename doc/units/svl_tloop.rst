@@ -39,6 +39,10 @@ Ports
    * - ``centroid_i``, ``centroid_valid_i``
      - 16 signed, 1
      - equalizer tap centroid and its update pulse
+   * - ``centroid_y_i``, ``centroid_joint_i``
+     - 16 signed, 1
+     - Y-output tap centroid, and high once the equalizer is past its X-only
+       phase, both valid with ``centroid_i``
    * - ``nco_delta_o``
      - 24
      - NCO step excess ``d``, never above 65536
@@ -705,3 +709,259 @@ more so in the large build, where a block holds three times as many symbols.
 Near 1e-4 cycles per symbol (about 1 MHz in the small build) the loop
 amplifies jitter instead of tracking it. The requirement names
 no jitter amplitude or rate, so no tolerance point is specified here.
+
+Determinant form
+----------------
+
+At a DGD of half a symbol the two principal states reach the detector half a
+symbol apart. Their Gardner outputs then cancel in the sum over both
+polarizations at every state of polarization, and the spectral line of the
+estimator vanishes with them. The determinant form removes this blind spot.
+Per block we form two 2x2 Hermitian matrices over both polarizations, ``G``
+from the Gardner products and ``Q`` from the in-phase part of the 2-sps tone,
+and take ``C = Q + jG``. In the frame of the principal states ``C`` is
+diagonal with one tone phasor per state, so ``det C`` turns with twice the
+mean timing phase of the two states whatever the DGD and the rotation. The
+detector is ``Im(det C)``. ``Im(tr C)`` is the Gardner sum ``S`` above, which
+is why the trace form is the release detector, unchanged.
+
+``cfg_i.ted_det`` selects the form, 0 (the reset value) for the trace form.
+It follows the CD working copy (see Configuration). Everything in this
+section applies only while the working copy has ``ted_det`` set.
+
+Matrix entries of the detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each valid EB block, with ``X[-2]`` and ``X[-1]`` the history samples of
+the Gardner detector, ``u = X >>> 2`` applied to every component of both
+polarizations (8-bit copies), ``s(n) = (-1)^n`` and
+``e_x[j]``, ``e_y[j]`` the per-polarization terms ``e[j]`` of the Gardner
+detector:
+
+.. code-block:: text
+
+   Gxx = sum over j = 0..P-1 of e_x[j]
+   Gyy = sum over j = 0..P-1 of e_y[j]
+
+   Qxx = sum over n = 0..2P-1 of s(n) * |ux[n]|^2
+   Qyy = sum over n = 0..2P-1 of s(n) * |uy[n]|^2
+   Qxy = sum over n = 0..2P-1 of s(n) * ux[n] * conj(uy[n])
+
+   m = u[2j-1]      d = u[2j-2] - u[2j]                      per polarization
+   Hxy = sum over j = 0..P-1 of mx[j] * conj(dy[j]) + conj(my[j]) * dx[j]
+
+All sums are exact integers. ``Hxy`` is twice the off-diagonal entry of the
+Hermitian part of ``sum m (a - b)^H``, and ``Qxy`` is the off-diagonal entry
+of ``Q``. The entries are then brought to 16 bits, with ``ES`` = 6 in the
+small build and 7 in the large build:
+
+.. code-block:: text
+
+   gxx = sat16(Gxx >>> ES)          gyy = sat16(Gyy >>> ES)
+   qxx = sat16(Qxx >>> (ES - 4))    qyy = sat16(Qyy >>> (ES - 4))
+   qr  = sat16(Re(Qxy) >>> (ES - 4))    qi = sat16(Im(Qxy) >>> (ES - 4))
+   gr  = sat16(Re(Hxy) >>> (ES - 3))    gi = sat16(Im(Hxy) >>> (ES - 3))
+
+Shifts are arithmetic (floor), and ``sat16`` limits to -32768 .. 32767. The
+8-bit copies carry a quarter of the amplitude, so the extra 4 in the shifts
+puts all entries on one scale.
+
+Determinant
+~~~~~~~~~~~
+
+The matrix is ``C = Q + jG`` with ``Cxx = qxx + j*gxx``, ``Cyy = qyy + j*gyy``,
+``Cxy = (qr + j*qi) + j*(gr + j*gi)`` and ``Cyx = (qr - j*qi) + j*(gr - j*gi)``.
+Its determinant is formed exactly, in 34-bit signed arithmetic, which no
+input can overflow:
+
+.. code-block:: text
+
+   Im_det = qxx*gyy + gxx*qyy - 2*(qr*gr + qi*gi)
+   Re_det = qxx*qyy - gxx*gyy + (gr*gr + gi*gi) - (qr*qr + qi*qi)
+
+The detector output is ``D = Im_det >>> 6``, which fits the width of ``S``
+(28 bits small, 30 bits large) without saturation. ``D`` takes the place of
+``S`` in the loop filter, the centroid bias and the clamps are unchanged.
+The shift of 6 puts the slope of ``D`` at lock near that of ``S`` at the AGC
+target power and zero DGD. In a floating-point model on the channel model at
+12 dB SNR the slope of ``D`` is 0.81 of that of ``S`` in the small build and
+0.71 in the large build, the nearest power of two in both.
+
+The acquisition estimator forms the same kind of determinant (below), so
+``det C`` near lock is a positive real number at either parity, and ``D``
+has the sign of ``S`` for the same timing error.
+
+Either parity
+~~~~~~~~~~~~~
+
+At zero DGD a half-symbol offset of both states changes the sign of both
+tone phasors and leaves ``det C`` as it was, so the determinant form cannot
+tell symbol centres from midpoints. It accepts either parity. The preload
+drops the odd parity rule and places output 0 at the estimated position
+within one input sample (below), and the loop then settles at whichever
+parity is nearer. The equalizer absorbs the extra sample with its taps.
+
+Acquisition estimator
+~~~~~~~~~~~~~~~~~~~~~
+
+The estimator forms the tone matrix of each valid CD block from the same
+8-bit copies ``u`` and history sample ``u[-1]`` as the trace form, with
+``s(k) = (-1)^k`` and k = 0 .. 2P-1:
+
+.. code-block:: text
+
+   Txx = sum s(k) * |ux[k]|^2          Tyy = sum s(k) * |uy[k]|^2
+   Txy = sum s(k) * ux[k] * conj(uy[k])
+   Ixx = sum s(k) * Re(ux[k] * conj(ux[k-1]))
+   Iyy = sum s(k) * Re(uy[k] * conj(uy[k-1]))
+   Kxy = sum s(k) * (ux[k] * conj(uy[k-1]) + conj(uy[k]) * ux[k-1])
+
+``zr = Txx + Tyy`` and ``zi = Ixx + Iyy`` are the trace form's sums. With
+``EE`` = 1 in the small build and 3 in the large build:
+
+.. code-block:: text
+
+   qxx = sat16(Txx >>> EE)        qyy = sat16(Tyy >>> EE)
+   qr  = sat16(Re(Txy) >>> EE)    qi  = sat16(Im(Txy) >>> EE)
+   gxx = sat16(Ixx >>> EE)        gyy = sat16(Iyy >>> EE)
+   gr  = sat16(Re(Kxy) >>> (EE + 1))    gi = sat16(Im(Kxy) >>> (EE + 1))
+
+``Re_det`` and ``Im_det`` follow from these exactly as for the detector, and
+the phasor of the block is
+
+.. code-block:: text
+
+   Z = (sat18(Re_det >>> 13), sat18(Im_det >>> 13))
+
+It replaces the trace form's ``Z`` everywhere: the two-block rotation, the
+accumulator, the normalization and both CORDIC runs are those of the trace
+form, bit for bit. ``Z`` turns at twice the rate of the trace form's
+phasor, so ``rot`` and ``ph`` are twice the angles of the trace form and the
+solution becomes
+
+.. code-block:: text
+
+   d0    = clamp((-rot*KD + 2^15) >>> 16, 0, 65536)      KD = round(2^18 / P)
+   phl   = (ph + (((2*D_EXT - 1)*rot) >>> 2)) mod 2^20
+   phase = ((-phl) mod 2^20) * 16
+
+``KD`` is 8192 in the small build and 2731 in the large build. ``D_EXT`` is
+that of the determinant form (35 small, 36 large, see Latency below).
+``phase`` lies below one input sample, and no parity term is added. At
+500 ppm the two-block rotation of ``Z`` is 0.40 rad in the small build and
+1.21 rad in the large build, well inside the unambiguous range.
+
+Lock detector
+~~~~~~~~~~~~~
+
+The midpoint share cannot serve the determinant form, because at a DGD of
+half a symbol a locked loop samples both states a quarter symbol off their
+centres, and at the other parity midpoints carry more power than centres. The
+lock detector therefore measures how far ``det C`` lies from the positive real
+axis. For every used EB block, from the detector's ``Re_det`` and ``Im_det``:
+
+.. code-block:: text
+
+   a   = |Im_det| >> 9
+   b   = |Re_det| >> 9
+   mid = a + 2*b      if Re_det < 0, else a
+   cen = a + 2*b      if Re_det >= 0, else a
+
+``mid`` and ``cen`` take the place of the block sums of the trace form. The
+window, the accumulators ``MID`` and ``TOT``, the division, the hysteresis
+and the restart rules are those of the trace form. Noise alone reads about
+0.62 of 65536, a loop sweeping at 500 ppm about 0.53, and a locked loop at
+12 dB SNR 0.26 in the small build and 0.13 in the large build, at DGD 0 to
+0.5 symbol (floating-point model on the channel model, 16 windows per case).
+The reset thresholds of ``TL_LOCK`` are those of the trace form and must be
+changed with the form:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - trace form
+     - determinant form
+   * - ``lock_on``
+     - 31457 (0.48)
+     - 24576 (0.375)
+   * - ``lock_off``
+     - 32113 (0.49)
+     - 28672 (0.4375)
+
+The highest locked window seen was 0.31 (small) and 0.18 (large). The lowest
+windows of noise alone were 0.57 (small) and 0.44 (large), and those of a
+sweeping loop 0.45 and 0.41, the large build's 32-block window being the
+noisier one.
+
+Tap centroid
+~~~~~~~~~~~~
+
+The determinant form locks at the mean timing of the two states, so the X
+centroid alone carries half the DGD and would pull the loop off. The value
+that enters the centroid rule in place of ``centroid_i`` is
+
+.. code-block:: text
+
+   c = (centroid_i + centroid_y_i + 1) >>> 1      when centroid_joint_i is 1
+   c = 0                                          otherwise
+
+a mean rounded half up, which always fits 16 bits. The conjugate-reversed Y
+seed makes the two centroids equal and opposite, so a DGD split between the
+outputs cancels and only a common drift reaches the loop. During X-only CMA
+the pulses still count, leak ``A`` and settle, but add nothing. Dead band,
+gain, leak and timing are those of the trace form.
+
+Latency
+~~~~~~~
+
+The entry sums are ready in the same cycle as ``S``. One stage scales the
+entries, one holds the multiplies, and two hold the adds, so every path
+that uses the determinant is four cycles longer than in the trace form, and
+the lock path another four for the magnitudes and ``mid``/``cen``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path, determinant form
+     - small (P = 32)
+     - large (P = 96)
+   * - block E on ``cd_x_i`` to ``nco_load_o`` high
+     - 34 cycles
+     - 35 cycles
+   * - ``D_EXT``
+     - 35
+     - 36
+   * - EB block on ``eb_x_i`` to its integrator on ``stat_o.freq``
+     - 12 cycles
+     - 13 cycles
+   * - EB block on ``eb_x_i`` to its step on ``nco_delta_o``
+     - 13 cycles
+     - 14 cycles
+   * - loop delay, step to step
+     - 26 cycles
+     - 27 cycles
+   * - D_LOCK
+     - 30 cycles
+     - 31 cycles
+
+An EB block on ``eb_x_i`` in cycle c has its ``D`` at the loop filter in
+cycle c + 10 (small) or c + 11 (large), and uses the centroid bias ``B`` of
+that cycle. The recommended gains hold the longer loop delay. The loop
+bandwidth is far below the rate at which four more cycles of delay matter,
+and the lower slope of ``D`` leaves the gain below that of the trace form.
+
+Changing the form
+~~~~~~~~~~~~~~~~~
+
+The form is a field of the CD working copy, reloaded with ``acq_en`` on the
+first valid CD block of a new epoch. A reload that changes ``ted_det`` in
+cycle c restarts the loop exactly as the acquisition time-out does: the pulse
+on ``stat_o.acq_restart`` is high in cycle c + 1, the loop drops lock and
+every block in flight, the units behind the EB restart with it, and
+acquisition starts again in the new form from the first valid CD block after
+c + 1. Blocks of the two forms therefore never meet in a pipeline, and an
+acquisition never changes form. The monitor counts the pulse with the
+time-outs. A reload in a cycle with ``restart_i`` high gives no pulse,
+because that restart already starts the new form. The first load after reset
+gives no pulse either.
