@@ -100,6 +100,8 @@ module svl_timing_tb
       .eb_parity_i     (eb_parity_o),
       .centroid_i      (centroid_i),
       .centroid_valid_i(centroid_valid_i),
+      .centroid_y_i    ('0),
+      .centroid_joint_i(1'b0),
       .nco_delta_o     (tl_delta_o),
       .nco_load_o      (tl_load_o),
       .nco_phase_o     (tl_phase_o),

@@ -27,6 +27,8 @@ module svl_tloop_reset_tb;
       .eb_parity_i     (1'b0),
       .centroid_i      ('0),
       .centroid_valid_i(1'b0),
+      .centroid_y_i    ('0),
+      .centroid_joint_i(1'b0),
       .nco_delta_o     (nco_delta),
       .nco_load_o      (nco_load),
       .nco_phase_o     (nco_phase),

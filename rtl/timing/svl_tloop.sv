@@ -18,6 +18,8 @@ module svl_tloop
     input  logic                         eb_parity_i,
     input  logic signed [          15:0] centroid_i,
     input  logic                         centroid_valid_i,
+    input  logic signed [          15:0] centroid_y_i,
+    input  logic                         centroid_joint_i,
     output logic        [NCO_FRAC_W-1:0] nco_delta_o,
     output logic                         nco_load_o,
     output logic        [  NCO_FRAC_W:0] nco_phase_o,
@@ -53,7 +55,8 @@ module svl_tloop
   // Acquisition fields follow the CD stream and loop gains the EB stream, each
   // reloaded on the first valid block of a new epoch.
   logic acq_en_q, est_epoch_q, est_loaded_q;
-  logic [ 3:0] acq_log2_q;
+  logic form_q;  // determinant form
+  logic [3:0] acq_log2_q;
   logic [15:0] acq_timeout_q;
   logic [GAIN_W-1:0] kp_shift_q, ki_shift_q;
   logic [3:0] lock_win_log2_q;
@@ -84,6 +87,7 @@ module svl_tloop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acq_en_q        <= 1'b0;
+      form_q          <= 1'b0;
       acq_log2_q      <= '0;
       acq_timeout_q   <= '0;
       est_epoch_q     <= 1'b0;
@@ -101,6 +105,7 @@ module svl_tloop
     end else begin
       if (est_reload) begin
         acq_en_q      <= cfg_i.acq_en;
+        form_q        <= cfg_i.ted_det;
         acq_log2_q    <= cfg_i.acq_log2;
         acq_timeout_q <= cfg_i.acq_timeout;
         est_epoch_q   <= cd_side_i.epoch;
@@ -122,10 +127,13 @@ module svl_tloop
   end
 
   // RESTART
-  // The time-out pulse restarts the loop exactly as restart_i does.
-  logic restart, acq_restart_q;
+  // The time-out pulse restarts the loop exactly as restart_i does. A change
+  // of form raises the same pulse, so blocks of two forms never share a
+  // pipeline.
+  logic restart, acq_restart_q, form_change;
 
   assign restart = restart_i || acq_restart_q;
+  assign form_change = est_reload && est_loaded_q && cfg_i.ted_det != form_q && !restart;
 
   // ESTIMATOR
   logic est_count, est_last, est_done;
@@ -145,6 +153,7 @@ module svl_tloop
       .x_i       (cd_x_i),
       .y_i       (cd_y_i),
       .valid_i   (cd_side_i.valid),
+      .det_i     (form_q),
       .last_o    (est_last),
       .done_o    (est_done),
       .delta_o   (est_delta),
@@ -152,26 +161,36 @@ module svl_tloop
   );
 
   // DETECTOR
-  logic signed [SUM_W-1:0] ted_sum;
-  logic ted_use;
-  logic [GAIN_W-1:0] ted_kp_shift, ted_ki_shift;
+  localparam int LOCK_W = 2 * SMP_W + $clog2(EP);
+
+  logic signed [SUM_W-1:0] ted_sum, det_sum;
+  logic ted_use, det_use;
+  logic [GAIN_W-1:0] ted_kp_shift, ted_ki_shift, det_kp_shift, det_ki_shift;
+  logic [LOCK_W-1:0] det_mid, det_cen;
 
   svl_tloop_ted #(
       .P(P)
   ) u_ted (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (restart),
-      .x_i       (eb_x_i),
-      .y_i       (eb_y_i),
-      .valid_i   (eb_side_i.valid),
-      .use_i     (state_q == ST_TRACK),
-      .kp_shift_i(kp_shift),
-      .ki_shift_i(ki_shift),
-      .sum_o     (ted_sum),
-      .use_o     (ted_use),
-      .kp_shift_o(ted_kp_shift),
-      .ki_shift_o(ted_ki_shift)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (restart),
+      .x_i           (eb_x_i),
+      .y_i           (eb_y_i),
+      .valid_i       (eb_side_i.valid),
+      .use_i         (state_q == ST_TRACK),
+      .kp_shift_i    (kp_shift),
+      .ki_shift_i    (ki_shift),
+      .det_i         (form_q),
+      .sum_o         (ted_sum),
+      .use_o         (ted_use),
+      .kp_shift_o    (ted_kp_shift),
+      .ki_shift_o    (ted_ki_shift),
+      .det_sum_o     (det_sum),
+      .det_use_o     (det_use),
+      .det_kp_shift_o(det_kp_shift),
+      .det_ki_shift_o(det_ki_shift),
+      .det_mid_o     (det_mid),
+      .det_cen_o     (det_cen)
   );
 
   // STATE
@@ -228,11 +247,17 @@ module svl_tloop
   logic signed [INTEG_W:0] step_sum;
   logic [STEP_W-1:0] delta_q;
 
-  assign ted_biased = (SUM_W + 1)'(ted_sum) - (SUM_W + 1)'(bias_q);
+  logic signed [SUM_W-1:0] loop_sum;
+  logic [GAIN_W-1:0] loop_kp_shift, loop_ki_shift;
+
+  assign loop_sum = det_use ? det_sum : ted_sum;
+  assign loop_kp_shift = det_use ? det_kp_shift : ted_kp_shift;
+  assign loop_ki_shift = det_use ? det_ki_shift : ted_ki_shift;
+  assign ted_biased = (SUM_W + 1)'(loop_sum) - (SUM_W + 1)'(bias_q);
 
   always_ff @(posedge clk_i) begin
-    prop_q       <= ted_biased >>> ted_kp_shift;
-    integ_step_q <= ted_biased >>> ted_ki_shift;
+    prop_q       <= ted_biased >>> loop_kp_shift;
+    integ_step_q <= ted_biased >>> loop_ki_shift;
     prop2_q      <= prop_q;
   end
 
@@ -244,7 +269,7 @@ module svl_tloop
       use1_q <= 1'b0;
       use2_q <= 1'b0;
     end else begin
-      use1_q <= ted_use;
+      use1_q <= ted_use || det_use;
       use2_q <= use1_q;
     end
   end
@@ -298,8 +323,13 @@ module svl_tloop
       load_q <= preload && !restart;
       if (preload) begin
         // Odd parity: output 0 lands on an odd EB position, so it is moved to
-        // a midpoint one input sample later.
-        phase_q <= {est_centre, 5'b0} + {eb_parity_i, {NCO_FRAC_W{1'b0}}};
+        // a midpoint one input sample later. The determinant form takes
+        // either parity and a position below one sample.
+        if (form_q) begin
+          phase_q <= {1'b0, est_centre, 4'b0};
+        end else begin
+          phase_q <= {est_centre, 5'b0} + {eb_parity_i, {NCO_FRAC_W{1'b0}}};
+        end
       end
     end
   end
@@ -319,7 +349,10 @@ module svl_tloop
       .clear_i       (restart),
       .x_i           (eb_x_i),
       .y_i           (eb_y_i),
-      .use_i         (eb_side_i.valid && state_q == ST_TRACK),
+      .use_i         (eb_side_i.valid && state_q == ST_TRACK && !form_q),
+      .det_use_i     (eb_side_i.valid && state_q == ST_TRACK && form_q),
+      .det_mid_i     (det_mid),
+      .det_cen_i     (det_cen),
       .win_log2_i    (lock_win_log2),
       .on_i          (lock_on),
       .off_i         (lock_off),
@@ -383,7 +416,7 @@ module svl_tloop
       timeout_count_q <= '0;
       acq_restart_q   <= 1'b0;
     end else begin
-      acq_restart_q <= timeout_fire;
+      acq_restart_q <= timeout_fire || form_change;
 
       if (restart || lock_q || timeout_fire) begin
         timeout_count_q <= '0;
@@ -413,12 +446,23 @@ module svl_tloop
       settle_q
   )'(CENT_SETTLE);
 
+  // The determinant form locks at the mean of the two states, so it takes the
+  // mean of both centroids, and nothing while Y is not yet seeded.
+  logic signed [15:0] centroid_in;
+
+  always_comb begin
+    if (!form_q) centroid_in = centroid_i;
+    else if (centroid_joint_i)
+      centroid_in = 16'((17'(centroid_i) + 17'(centroid_y_i) + 17'sd1) >>> 1);
+    else centroid_in = '0;
+  end
+
   // The pulse is judged against the registered configuration and added one
   // cycle later, which keeps the EB epoch compare out of the accumulator.
   always_comb begin
     logic signed [16:0] centroid;
     logic signed [16:0] dead;
-    centroid = 17'(centroid_i);
+    centroid = 17'(centroid_in);
     dead = 17'(cent_dead_q);
     if (centroid > dead) cent_excess = centroid - dead;
     else if (centroid < -dead) cent_excess = centroid + dead;
@@ -470,10 +514,12 @@ module svl_tloop
   `SVL_ASSERT(a_integ_range, integ_q >= 0 && integ_q <= INTEG_MAX, clk_i, rst_ni)
   `SVL_ASSERT(a_load_pulse, nco_load_o |=> !nco_load_o, clk_i, rst_ni)
   `SVL_ASSERT(a_timeout_pulse, stat_o.acq_restart |=> !stat_o.acq_restart, clk_i, rst_ni)
-  `SVL_ASSERT(a_timeout_unlocked, stat_o.acq_restart |-> !$past(lock_q), clk_i, rst_ni)
+  `SVL_ASSERT(a_timeout_unlocked, stat_o.acq_restart |-> !$past(lock_q) || $past(form_change),
+              clk_i, rst_ni)
   `SVL_ASSERT(a_quiet_acq, state_q inside {ST_START, ST_ACQ, ST_SOLVE} |-> delta_q == '0, clk_i,
               rst_ni)
-  `SVL_ASSERT(a_use_track, !ted_use || state_q == ST_TRACK || restart, clk_i, rst_ni)
+  `SVL_ASSERT(a_use_track, !(ted_use || det_use) || state_q == ST_TRACK || restart, clk_i, rst_ni)
+  `SVL_ASSERT(a_use_form, !(ted_use && det_use), clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_outputs_known, {nco_delta_o, nco_load_o, stat_o}, clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_log2, $bits(cfg_i.acq_log2) == 4)
 

@@ -15,6 +15,7 @@ module svl_tloop_est
     input  smp_t [    EP-1:0] x_i,
     input  smp_t [    EP-1:0] y_i,
     input  logic              valid_i,
+    input  logic              det_i,       // determinant form, held through an acquisition
     output logic              last_o,
     output logic              done_o,
     output logic [STEP_W-1:0] delta_o,
@@ -36,9 +37,12 @@ module svl_tloop_est
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_STAGES = 1 + CORDIC_ITER;  // fold, then one iteration per stage
   localparam int SOLVE_STAGES = 2 + CORDIC_STAGES + 2;
+  localparam int DET_STAGES = 4;  // entry scaling and the determinant, in place of one stage
   localparam int D_EXT = TREE_STAGES + 28;
   localparam int EXT_MUL = 2 * D_EXT - 1;
+  localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1;
   localparam int K_RATE = ((1 << 19) + P / 2) / P;
+  localparam int K_RATE_DET = ((1 << 18) + P / 2) / P;
   localparam int DISCARD = 16;
   localparam int N_W = 17;
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
@@ -160,8 +164,124 @@ module svl_tloop_est
       .sum_o(zi_full)
   );
 
+  // TONE MATRIX
+  // Leaves of odd samples enter inverted like those of the trace form, and
+  // their count is added back when the entries are scaled.
+  localparam int ENTRY_W = 16;
+  localparam int DET_W = 34;
+  localparam int ENTRY_SHIFT = (P == 32) ? 1 : 3;
+  localparam int DET_Z_SHIFT = 13;
+  localparam int ENTRY_SUM_W = Z_FULL_W + 1;
+
+  logic signed [EP-1:0][PQ_W-1:0] txx_q, tyy_q, tr_q, ti_q, ixx_q, iyy_q;
+  logic signed [EP-1:0][PQ_W-1:0] kr_a_q, kr_b_q, ki_a_q, ki_b_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < EP; k++) begin
+      u_t ux, uy, xp, yp;
+      logic signed [9:0][PQ_W-1:0] term;
+      ux = ux_q[k];
+      uy = uy_q[k];
+      xp = (k == 0) ? ux_last_q : ux_q[(k+EP-1)%EP];
+      yp = (k == 0) ? uy_last_q : uy_q[(k+EP-1)%EP];
+      term[0] = PQ_W'(ux.re * ux.re) + PQ_W'(ux.im * ux.im);
+      term[1] = PQ_W'(uy.re * uy.re) + PQ_W'(uy.im * uy.im);
+      term[2] = PQ_W'(ux.re * uy.re) + PQ_W'(ux.im * uy.im);
+      term[3] = PQ_W'(ux.im * uy.re) - PQ_W'(ux.re * uy.im);
+      term[4] = PQ_W'(ux.re * xp.re) + PQ_W'(ux.im * xp.im);
+      term[5] = PQ_W'(uy.re * yp.re) + PQ_W'(uy.im * yp.im);
+      term[6] = PQ_W'(ux.re * yp.re) + PQ_W'(ux.im * yp.im);
+      term[7] = PQ_W'(uy.re * xp.re) + PQ_W'(uy.im * xp.im);
+      term[8] = PQ_W'(ux.im * yp.re) - PQ_W'(ux.re * yp.im);
+      term[9] = PQ_W'(uy.re * xp.im) - PQ_W'(uy.im * xp.re);
+      if (k % 2 == 1) term = ~term;
+      txx_q[k]  <= term[0];
+      tyy_q[k]  <= term[1];
+      tr_q[k]   <= term[2];
+      ti_q[k]   <= term[3];
+      ixx_q[k]  <= term[4];
+      iyy_q[k]  <= term[5];
+      kr_a_q[k] <= term[6];
+      kr_b_q[k] <= term[7];
+      ki_a_q[k] <= term[8];
+      ki_b_q[k] <= term[9];
+    end
+  end
+
+  logic signed [9:0][Z_FULL_W-1:0] entry_sum;
+
+  for (genvar e = 0; e < 10; e++) begin : g_entry
+    logic signed [EP-1:0][PQ_W-1:0] leaves;
+
+    always_comb begin
+      unique case (e)
+        0: leaves = txx_q;
+        1: leaves = tyy_q;
+        2: leaves = tr_q;
+        3: leaves = ti_q;
+        4: leaves = ixx_q;
+        5: leaves = iyy_q;
+        6: leaves = kr_a_q;
+        7: leaves = kr_b_q;
+        8: leaves = ki_a_q;
+        default: leaves = ki_b_q;
+      endcase
+    end
+
+    svl_sum_tree #(
+        .N     (EP),
+        .IN_W  (PQ_W),
+        .OUT_W (Z_FULL_W),
+        .STAGES(TREE_STAGES)
+    ) u_sum (
+        .clk_i(clk_i),
+        .en_i (1'b1),
+        .d_i  (leaves),
+        .sum_o(entry_sum[e])
+    );
+  end
+
+  function automatic logic signed [ENTRY_W-1:0] sat_entry(input logic signed [ENTRY_SUM_W-1:0] v);
+    if (v > ENTRY_SUM_W'(32767)) return 16'sd32767;
+    if (v < -ENTRY_SUM_W'(32768)) return -16'sd32768;
+    return ENTRY_W'(v);
+  endfunction
+
+  function automatic logic signed [ENTRY_SUM_W-1:0] restore(input logic signed [Z_FULL_W-1:0] v);
+    return ENTRY_SUM_W'(v) + ENTRY_SUM_W'(P);
+  endfunction
+
+  logic signed [ENTRY_W-1:0] qxx_q, qyy_q, qr_q, qi_q, gxx_q, gyy_q, gr_q, gi_q;
+
+  always_ff @(posedge clk_i) begin
+    qxx_q <= sat_entry(restore(entry_sum[0]) >>> ENTRY_SHIFT);
+    qyy_q <= sat_entry(restore(entry_sum[1]) >>> ENTRY_SHIFT);
+    qr_q  <= sat_entry(restore(entry_sum[2]) >>> ENTRY_SHIFT);
+    qi_q  <= sat_entry(restore(entry_sum[3]) >>> ENTRY_SHIFT);
+    gxx_q <= sat_entry(restore(entry_sum[4]) >>> ENTRY_SHIFT);
+    gyy_q <= sat_entry(restore(entry_sum[5]) >>> ENTRY_SHIFT);
+    gr_q  <= sat_entry((restore(entry_sum[6]) + restore(entry_sum[7])) >>> (ENTRY_SHIFT + 1));
+    gi_q  <= sat_entry((restore(entry_sum[8]) + restore(entry_sum[9])) >>> (ENTRY_SHIFT + 1));
+  end
+
+  logic signed [DET_W-1:0] det_re, det_im;
+
+  svl_tloop_det u_det (
+      .clk_i(clk_i),
+      .qxx_i(qxx_q),
+      .qyy_i(qyy_q),
+      .qr_i (qr_q),
+      .qi_i (qi_q),
+      .gxx_i(gxx_q),
+      .gyy_i(gyy_q),
+      .gr_i (gr_q),
+      .gi_i (gi_q),
+      .re_o (det_re),
+      .im_o (det_im)
+  );
+
   // TAGS TO THE ACCUMULATOR
-  localparam int TAG_DELAY = 2 + TREE_STAGES + 2;
+  localparam int TAG_DELAY = 2 + TREE_STAGES + 2 + DET_STAGES;
   tag_e [TAG_DELAY-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,12 +310,25 @@ module svl_tloop_est
   tag_e tag_z;
   tag_e tag_prod;
 
-  assign tag_z = tag_q[TREE_STAGES+2];
-  assign tag_prod = tag_q[TREE_STAGES+3];
+  assign tag_z = det_i ? tag_q[TREE_STAGES+2+DET_STAGES] : tag_q[TREE_STAGES+2];
+  assign tag_prod = det_i ? tag_q[TREE_STAGES+3+DET_STAGES] : tag_q[TREE_STAGES+3];
 
+  function automatic logic signed [Z_W-1:0] scale_det(input logic signed [DET_W-1:0] v);
+    logic signed [DET_W-1:0] shifted;
+    shifted = v >>> DET_Z_SHIFT;
+    if (shifted > DET_W'(Z_MAX)) begin
+      return Z_MAX;
+    end else if (shifted < DET_W'(Z_MIN)) begin
+      return Z_MIN;
+    end
+    return Z_W'(shifted);
+  endfunction
+
+  // The determinant leaves its pipeline DET_STAGES cycles after the trace
+  // sums, and the tags of the form are read that much later.
   always_ff @(posedge clk_i) begin
-    zr_q <= scale_z(zr_full + Z_FULL_W'(P));
-    zi_q <= scale_z(zi_full + Z_FULL_W'(P));
+    zr_q <= det_i ? scale_det(det_re) : scale_z(zr_full + Z_FULL_W'(P));
+    zi_q <= det_i ? scale_det(det_im) : scale_z(zi_full + Z_FULL_W'(P));
     if (tag_z != TAG_NONE) begin
       zr1_q <= zr_q;
       zi1_q <= zi_q;
@@ -364,8 +497,13 @@ module svl_tloop_est
   logic [ANG_W-1:0] phase_load;
 
   always_ff @(posedge clk_i) begin
-    step_mul_q  <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE));
-    extend_q    <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL);
+    if (det_i) begin
+      step_mul_q <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE_DET));
+      extend_q   <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL_DET);
+    end else begin
+      step_mul_q <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE));
+      extend_q   <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL);
+    end
     phase_end_q <= end_angle;
   end
 

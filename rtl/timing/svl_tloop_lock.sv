@@ -2,29 +2,33 @@
 module svl_tloop_lock
   import svl_pkg::*;
 #(
-    parameter  int P  = 32,
-    localparam int EP = 2 * P
+    parameter  int P       = 32,
+    localparam int EP      = 2 * P,
+    localparam int BLOCK_W = 2 * SMP_W + $clog2(EP)
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          clear_i,
-    input  smp_t [EP-1:0] x_i,
-    input  smp_t [EP-1:0] y_i,
-    input  logic          use_i,           // block updates the loop
-    input  logic [   3:0] win_log2_i,
-    input  logic [  15:0] on_i,
-    input  logic [  15:0] off_i,
-    output logic          metric_valid_o,
-    output logic [  15:0] metric_o,
-    output logic [  15:0] on_o,            // thresholds of the window's last block
-    output logic [  15:0] off_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               clear_i,
+    input  smp_t [     EP-1:0] x_i,
+    input  smp_t [     EP-1:0] y_i,
+    input  logic               use_i,           // block updates the loop
+    input  logic               det_use_i,       // the same in the determinant form
+    input  logic [BLOCK_W-1:0] det_mid_i,       // its terms, DET_AT cycles after det_use_i
+    input  logic [BLOCK_W-1:0] det_cen_i,
+    input  logic [        3:0] win_log2_i,
+    input  logic [       15:0] on_i,
+    input  logic [       15:0] off_i,
+    output logic               metric_valid_o,
+    output logic [       15:0] metric_o,
+    output logic [       15:0] on_o,            // thresholds of the window's last block
+    output logic [       15:0] off_o
 );
 
   `include "svl_assert.svh"
 
   localparam int PW_W = 2 * SMP_W;  // re^2 + im^2, unsigned
   localparam int TREE_STAGES = ($clog2(EP) + 1) / 2;
-  localparam int BLOCK_W = PW_W + $clog2(EP);
+  localparam int DET_AT = 9 + TREE_STAGES;
   localparam int ACC_W = BLOCK_W + 1 + 15;
   localparam int COUNT_W = 15;
   localparam int Q_W = 16;
@@ -101,15 +105,41 @@ module svl_tloop_lock
       .sum_tag_o  (block_tag)
   );
 
+  // DETERMINANT FORM
+  logic [DET_AT-1:0] det_valid_q;
+  tag_t [DET_AT-1:0] det_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      det_valid_q <= '0;
+    end else if (clear_i) begin
+      det_valid_q <= '0;
+    end else begin
+      det_valid_q <= {det_valid_q[DET_AT-2:0], det_use_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    det_tag_q <= {det_tag_q[DET_AT-2:0], tag_t'{win_log2: win_log2_i, on: on_i, off: off_i}};
+  end
+
   // WINDOW
   logic [COUNT_W-1:0] count_q;
   logic [ACC_W-1:0] mid_acc_q, total_acc_q;
   logic [ACC_W-1:0] mid_next, total_next;
   logic window_end;
+  logic term_valid;
+  logic [BLOCK_W-1:0] term_mid, term_cen;
+  tag_t term_tag;
 
-  assign mid_next   = mid_acc_q + ACC_W'(mid_sum);
-  assign total_next = total_acc_q + ACC_W'(mid_sum) + ACC_W'(centre_sum);
-  assign window_end = count_q >= (COUNT_W'(1) << block_tag.win_log2) - 1'b1;
+  assign term_valid = block_valid || det_valid_q[DET_AT-1];
+  assign term_mid   = det_valid_q[DET_AT-1] ? det_mid_i : mid_sum;
+  assign term_cen   = det_valid_q[DET_AT-1] ? det_cen_i : centre_sum;
+  assign term_tag   = det_valid_q[DET_AT-1] ? det_tag_q[DET_AT-1] : block_tag;
+
+  assign mid_next   = mid_acc_q + ACC_W'(term_mid);
+  assign total_next = total_acc_q + ACC_W'(term_mid) + ACC_W'(term_cen);
+  assign window_end = count_q >= (COUNT_W'(1) << term_tag.win_log2) - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +150,7 @@ module svl_tloop_lock
       count_q     <= '0;
       mid_acc_q   <= '0;
       total_acc_q <= '0;
-    end else if (block_valid) begin
+    end else if (term_valid) begin
       if (window_end) begin
         count_q     <= '0;
         mid_acc_q   <= '0;
@@ -148,7 +178,7 @@ module svl_tloop_lock
     end else if (clear_i) begin
       div_valid_q <= '0;
     end else begin
-      div_valid_q <= {div_valid_q[Q_W-1:0], block_valid && window_end};
+      div_valid_q <= {div_valid_q[Q_W-1:0], term_valid && window_end};
     end
   end
 
@@ -156,7 +186,7 @@ module svl_tloop_lock
     rem_q[0]     <= (ACC_W + 1)'(mid_next);
     divisor_q[0] <= total_next;
     quot_q[0]    <= '0;
-    limits_q[0]  <= {block_tag.on, block_tag.off};
+    limits_q[0]  <= {term_tag.on, term_tag.off};
     for (int i = 1; i <= Q_W; i++) begin
       logic [ACC_W+1:0] twice;
       twice = {rem_q[i-1], 1'b0};
@@ -181,5 +211,6 @@ module svl_tloop_lock
   `SVL_ASSERT(a_clear, clear_i |=> !metric_valid_o, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_metric_known, metric_valid_o ? metric_o : '0, clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_tree, TREE_STAGES == (P == 32 ? 3 : 4))
+  `SVL_ASSERT(a_one_form, !(block_valid && det_valid_q[DET_AT-1]), clk_i, rst_ni)
 
 endmodule
