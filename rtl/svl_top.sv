@@ -222,6 +222,8 @@ module svl_top
   stat_tl_t           tl_stat;
   logic signed [15:0] eq_centroid;
   logic               eq_centroid_valid;
+  logic signed [15:0] eq_centroid_y;
+  logic               eq_centroid_joint;
 
   svl_tloop #(
       .P(P)
@@ -239,6 +241,8 @@ module svl_top
       .eb_parity_i     (eb_parity),
       .centroid_i      (eq_centroid),
       .centroid_valid_i(eq_centroid_valid),
+      .centroid_y_i    (eq_centroid_y),
+      .centroid_joint_i(eq_centroid_joint),
       .nco_delta_o     (nco_delta),
       .nco_load_o      (nco_load),
       .nco_phase_o     (nco_phase),
@@ -280,6 +284,8 @@ module svl_top
       .err_phase_i     (err_phase),
       .centroid_o      (eq_centroid),
       .centroid_valid_o(eq_centroid_valid),
+      .centroid_y_o    (eq_centroid_y),
+      .centroid_joint_o(eq_centroid_joint),
       .tap_snap_i      (tap_snap),
       .tap_addr_i      (tap_addr),
       .tap_rdata_o     (tap_rdata),

@@ -24,6 +24,8 @@ module svl_eq
     input  logic        [    1:0] err_phase_i,
     output logic signed [   15:0] centroid_o,
     output logic                  centroid_valid_o,
+    output logic signed [   15:0] centroid_y_o,
+    output logic                  centroid_joint_o,
     input  logic                  tap_snap_i,
     input  logic        [    5:0] tap_addr_i,
     output logic        [   31:0] tap_rdata_o,
@@ -379,6 +381,40 @@ module svl_eq
 
   assign centroid_o = centroid;
 
+  // Y-output centroid and the phase of the set behind both, changing with centroid_o
+  localparam int CENT_LOAD_AT = 5;
+
+  logic centroid_y_valid;
+  logic [CENT_LOAD_AT-1:0] joint_load_q, joint_q;
+
+  svl_eq_centroid u_centroid_y (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .restart_i (restart_i),
+      .tap_i     ({tap[F_YY], tap[F_YX]}),
+      .load_i    (tap_load),
+      .centroid_o(centroid_y_o),
+      .valid_o   (centroid_y_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joint_load_q     <= '0;
+      joint_q          <= '0;
+      centroid_joint_o <= 1'b0;
+    end else if (restart_i) begin
+      joint_load_q     <= '0;
+      joint_q          <= '0;
+      centroid_joint_o <= 1'b0;
+    end else begin
+      joint_load_q <= {joint_load_q[CENT_LOAD_AT-2:0], tap_load};
+      joint_q      <= {joint_q[CENT_LOAD_AT-2:0], phase != PH_CMA_X};
+      if (joint_load_q[CENT_LOAD_AT-1]) begin
+        centroid_joint_o <= joint_q[CENT_LOAD_AT-1];
+      end
+    end
+  end
+
   // TAP SNAPSHOT AND READBACK
   localparam int WORDS = FILTERS * EQ_TAPS;
 
@@ -401,5 +437,6 @@ module svl_eq
               rst_ni)
   `SVL_ASSERT_INIT(a_stat_in_time, STAT_PIPE >= 1)
   `SVL_ASSERT_KNOWN(a_side_known, side_o.valid, clk_i, rst_ni)
+  `SVL_ASSERT(a_centroid_pair, centroid_y_valid == centroid_valid_o, clk_i, rst_ni)
 
 endmodule
