@@ -137,6 +137,7 @@
 
 /* TL_CTRL */
 #define SVL_TL_ACQ_EN       (1u << 0)
+#define SVL_TL_TED_DET      (1u << 1)
 #define SVL_TL_ACQ_LOG2(v)  SVL_FIELD((v) & 0xFu, 4)
 #define SVL_TL_KP_SHIFT(v)  SVL_FIELD((v) & 0x1Fu, 8)
 #define SVL_TL_KI_SHIFT(v)  SVL_FIELD((v) & 0x1Fu, 16)

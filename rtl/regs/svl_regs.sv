@@ -205,6 +205,7 @@ module svl_regs
       AddrCdCtrl:    word[0] = cfg.cd.bypass;
       AddrTlCtrl: begin
         word[0]     = cfg.tl.acq_en;
+        word[1]     = cfg.tl.ted_det;
         word[7:4]   = cfg.tl.acq_log2;
         word[12:8]  = cfg.tl.kp_shift;
         word[20:16] = cfg.tl.ki_shift;
@@ -305,6 +306,7 @@ module svl_regs
       AddrCdCtrl:    next.cd.bypass = word[0];
       AddrTlCtrl: begin
         next.tl.acq_en = word[0];
+        next.tl.ted_det = word[1];
         next.tl.acq_log2 = word[7:4];
         next.tl.kp_shift = word[12:8];
         next.tl.ki_shift = word[20:16];
