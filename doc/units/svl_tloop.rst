@@ -783,9 +783,9 @@ The detector output is ``D = Im_det >>> 6``, which fits the width of ``S``
 (28 bits small, 30 bits large) without saturation. ``D`` takes the place of
 ``S`` in the loop filter, the centroid bias and the clamps are unchanged.
 The shift of 6 puts the slope of ``D`` at lock near that of ``S`` at the AGC
-target power and zero DGD. In a floating-point model on the channel model at
-12 dB SNR the slope of ``D`` is 0.81 of that of ``S`` in the small build and
-0.71 in the large build, the nearest power of two in both.
+target power and zero DGD. On the noise-free channel model the slope of
+``D``, computed bit for bit as above, is 0.82 of that of ``S`` in the small
+build and 0.70 in the large build, the nearest power of two in both.
 
 The acquisition estimator forms the same kind of determinant (below), so
 ``det C`` near lock is a positive real number at either parity, and ``D``
@@ -833,23 +833,48 @@ the phasor of the block is
 
    Z = (sat18(Re_det >>> 13), sat18(Im_det >>> 13))
 
-It replaces the trace form's ``Z`` everywhere: the two-block rotation, the
-accumulator, the normalization and both CORDIC runs are those of the trace
-form, bit for bit. ``Z`` turns at twice the rate of the trace form's
-phasor, so ``rot`` and ``ph`` are twice the angles of the trace form and the
-solution becomes
+``Z`` gives the phase ``ph`` through the normalization and CORDIC of the
+trace form, taken from block E as there. It turns at twice the timing rate.
+
+The determinant is too noisy block by block to measure the rate, because the
+self-noise of the off-diagonal entries enters it as a product of two noise
+terms. The rate is therefore measured on the matrix itself. With the entries written as four complex values
 
 .. code-block:: text
 
-   d0    = clamp((-rot*KD + 2^15) >>> 16, 0, 65536)      KD = round(2^18 / P)
-   phl   = (ph + (((2*D_EXT - 1)*rot) >>> 2)) mod 2^20
+   c[0] = (qxx, gxx)                c[1] = (qyy, gyy)
+   c[2] = (qr - gi, qi + gr)        c[3] = (qr + gi, gr - qi)
+
+(17-bit signed, the entries of ``C``), the inner product of the matrices of
+blocks n and n - L is
+
+.. code-block:: text
+
+   fr[n] = sum over e of  c[n][e].re*c[n-L][e].re + c[n][e].im*c[n-L][e].im
+   fi[n] = sum over e of  c[n][e].im*c[n-L][e].re - c[n][e].re*c[n-L][e].im
+   acc  += (fr[n] >>> 16, fi[n] >>> 16)                   40 bits each
+
+In the frame of the principal states this is ``|c_a|^2`` and ``|c_b|^2``
+turned by L blocks of the timing rate, so it never vanishes and carries no
+product of two noise terms of the same block. ``L`` is 8 in the small build
+and 4 in the large build, which keeps the rotation at 500 ppm to 0.80 rad
+and 1.21 rad. Blocks 16 to 15 + L only fill the history, and blocks 16 + L to
+E are accumulated, so ``acq_log2`` must be at least 3 (small) or 2 (large)
+in the determinant form. The history holds the matrices of the last L
+blocks that had a tag (history, sum or last), as in the trace form.
+
+``acc`` goes through the normalization and CORDIC of the trace form and
+gives ``rot``, the rotation over L blocks. The solution becomes
+
+.. code-block:: text
+
+   d0    = clamp((-rot*KD + 2^15) >>> 16, 0, 65536)      KD = round(2^20 / (L*P))
+   phl   = (ph + (((2*D_EXT - 1)*rot) >>> log2(L))) mod 2^20
    phase = ((-phl) mod 2^20) * 16
 
-``KD`` is 8192 in the small build and 2731 in the large build. ``D_EXT`` is
+``KD`` is 4096 in the small build and 2731 in the large build. ``D_EXT`` is
 that of the determinant form (35 small, 36 large, see Latency below).
-``phase`` lies below one input sample, and no parity term is added. At
-500 ppm the two-block rotation of ``Z`` is 0.40 rad in the small build and
-1.21 rad in the large build, well inside the unambiguous range.
+``phase`` lies below one input sample, and no parity term is added.
 
 Lock detector
 ~~~~~~~~~~~~~

@@ -42,7 +42,9 @@ module svl_tloop_est
   localparam int EXT_MUL = 2 * D_EXT - 1;
   localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1;
   localparam int K_RATE = ((1 << 19) + P / 2) / P;
-  localparam int K_RATE_DET = ((1 << 18) + P / 2) / P;
+  localparam int LAG_DET = (P == 32) ? 8 : 4;  // blocks between the matrices of one product
+  localparam int LAG_DET_LOG2 = $clog2(LAG_DET);
+  localparam int K_RATE_DET = ((1 << 20) + LAG_DET * P / 2) / (LAG_DET * P);
   localparam int DISCARD = 16;
   localparam int N_W = 17;
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
@@ -67,7 +69,7 @@ module svl_tloop_est
     if (count_i && valid_i) begin
       if (count_q == last_index) begin
         tag_in = TAG_LAST;
-      end else if (count_q >= N_W'(DISCARD + 2)) begin
+      end else if (count_q >= N_W'(DISCARD + (det_i ? LAG_DET : 2))) begin
         tag_in = TAG_SUM;
       end else if (count_q >= N_W'(DISCARD)) begin
         tag_in = TAG_HIST;
@@ -341,16 +343,69 @@ module svl_tloop_est
     end
   end
 
+  // MATRIX ROTATION
+  // The determinant is too noisy block by block for the rate, because the
+  // off-diagonal self-noise enters it squared. The rate is taken instead from
+  // the inner product of matrices LAG_DET blocks apart, which turns at the
+  // timing rate whatever the DGD and has no noise-by-noise bias.
+  localparam int C_W = ENTRY_W + 1;
+  localparam int CP_W = 2 * C_W;
+
+  typedef struct packed {
+    logic signed [C_W-1:0] re;
+    logic signed [C_W-1:0] im;
+  } c_t;
+
+  c_t [3:0] c_q;  // xx, yy, xy, yx
+  c_t [LAG_DET-1:0][3:0] c_hist_q;
+  logic signed [3:0][CP_W-1:0] c_rr_q, c_ii_q, c_ir_q, c_ri_q;
+  logic signed [3:0][CP_W:0] pair_re_q, pair_im_q;
+  logic signed [ZP_W-1:0] half_re_a_q, half_re_b_q, half_im_a_q, half_im_b_q;
+  tag_e tag_c;
+
+  assign tag_c = tag_q[TREE_STAGES+3];
+
+  always_ff @(posedge clk_i) begin
+    c_q[0] <= '{re: C_W'(qxx_q), im: C_W'(gxx_q)};
+    c_q[1] <= '{re: C_W'(qyy_q), im: C_W'(gyy_q)};
+    c_q[2] <= '{re: C_W'(qr_q) - C_W'(gi_q), im: C_W'(qi_q) + C_W'(gr_q)};
+    c_q[3] <= '{re: C_W'(qr_q) + C_W'(gi_q), im: C_W'(gr_q) - C_W'(qi_q)};
+    if (tag_c != TAG_NONE) begin
+      c_hist_q <= {c_hist_q[LAG_DET-2:0], c_q};
+    end
+    for (int e = 0; e < 4; e++) begin
+      c_rr_q[e] <= c_q[e].re * c_hist_q[LAG_DET-1][e].re;
+      c_ii_q[e] <= c_q[e].im * c_hist_q[LAG_DET-1][e].im;
+      c_ir_q[e] <= c_q[e].im * c_hist_q[LAG_DET-1][e].re;
+      c_ri_q[e] <= c_q[e].re * c_hist_q[LAG_DET-1][e].im;
+      pair_re_q[e] <= (CP_W + 1)'($signed(c_rr_q[e])) + (CP_W + 1)'($signed(c_ii_q[e]));
+      pair_im_q[e] <= (CP_W + 1)'($signed(c_ir_q[e])) - (CP_W + 1)'($signed(c_ri_q[e]));
+    end
+    half_re_a_q <= ZP_W'($signed(pair_re_q[0])) + ZP_W'($signed(pair_re_q[1]));
+    half_re_b_q <= ZP_W'($signed(pair_re_q[2])) + ZP_W'($signed(pair_re_q[3]));
+    half_im_a_q <= ZP_W'($signed(pair_im_q[0])) + ZP_W'($signed(pair_im_q[1]));
+    half_im_b_q <= ZP_W'($signed(pair_im_q[2])) + ZP_W'($signed(pair_im_q[3]));
+  end
+
   // TWO-BLOCK ROTATION
+  // In the determinant form the product registers carry the halves of the
+  // matrix inner product, so the accumulator path is the same in both forms.
   logic signed [ZP_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
   logic signed [ACC_W-1:0] acc_re_q, acc_im_q;
   logic signed [ZP_W:0] rot_re, rot_im;
 
   always_ff @(posedge clk_i) begin
-    prod_rr_q <= zr_q * zr2_q;
-    prod_ii_q <= zi_q * zi2_q;
-    prod_ir_q <= zi_q * zr2_q;
-    prod_ri_q <= zr_q * zi2_q;
+    if (det_i) begin
+      prod_rr_q <= half_re_a_q;
+      prod_ii_q <= half_re_b_q;
+      prod_ir_q <= half_im_a_q;
+      prod_ri_q <= -half_im_b_q;
+    end else begin
+      prod_rr_q <= zr_q * zr2_q;
+      prod_ii_q <= zi_q * zi2_q;
+      prod_ir_q <= zi_q * zr2_q;
+      prod_ri_q <= zr_q * zi2_q;
+    end
   end
 
   assign rot_re = ((ZP_W + 1)'(prod_rr_q) + (ZP_W + 1)'(prod_ii_q)) >>> R_SHIFT;
@@ -497,18 +552,14 @@ module svl_tloop_est
   logic [ANG_W-1:0] phase_load;
 
   always_ff @(posedge clk_i) begin
-    if (det_i) begin
-      step_mul_q <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE_DET));
-      extend_q   <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL_DET);
-    end else begin
-      step_mul_q <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE));
-      extend_q   <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL);
-    end
+    step_mul_q  <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(det_i ? K_RATE_DET : K_RATE));
+    extend_q    <= EXT_W'($signed(rate_angle)) * EXT_W'(det_i ? EXT_MUL_DET : EXT_MUL);
     phase_end_q <= end_angle;
   end
 
   assign step_round = (step_mul_q + ROUND_HALF) >>> 16;
-  assign phase_load = phase_end_q + ANG_W'(extend_q >>> 2);
+  // The rotation spans LAG_DET blocks, and the determinant turns at twice the timing rate.
+  assign phase_load = phase_end_q + ANG_W'(extend_q >>> (det_i ? LAG_DET_LOG2 : 2));
 
   always_ff @(posedge clk_i) begin
     if (step_round < 0) begin
