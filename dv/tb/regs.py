@@ -121,7 +121,7 @@ def reset_values(p):
         FE_AGC_TARGET: (32768, 0xFFFF),
         CD_CTRL: (1, 0x1),
         TL_CTRL: (fields(acq_en=(1, 0), acq_log2=(7 if small else 6, 4), kp=(8 if small else 11, 8),
-                         ki=(7 if small else 10, 16), lock_win=(7 if small else 5, 24)), 0xF1F1FF1),
+                         ki=(7 if small else 10, 16), lock_win=(7 if small else 5, 24)), 0xF1F1FF3),
         EQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), mu_cma=(12 if small else 13, 8), mu_dd=(12 if small else 13, 16),
                          mu_rde=(13 if small else 14, 24)), 0x1F1F1F03),
         EQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
