@@ -25,8 +25,8 @@ Ports
      - restart acquisition, configuration untouched
    * - ``cfg_i``
      - ``cfg_tl_t``
-     - ``acq_en``, ``acq_log2``, ``kp_shift``, ``ki_shift``, ``acq_timeout``
-       and the lock and centroid fields
+     - ``acq_en``, ``acq_log2``, ``kp_shift``, ``ki_shift``, ``acq_timeout``,
+       ``ted_det`` and the lock and centroid fields
    * - ``cd_x_i``, ``cd_y_i``, ``cd_side_i``
      - ``smp_t [2P]``, ``side_t``
      - CD output, the interpolator's input in the same cycle
@@ -779,13 +779,14 @@ input can overflow:
    Im_det = qxx*gyy + gxx*qyy - 2*(qr*gr + qi*gi)
    Re_det = qxx*qyy - gxx*gyy + (gr*gr + gi*gi) - (qr*qr + qi*qi)
 
-The detector output is ``D = Im_det >>> 6``, which fits the width of ``S``
-(28 bits small, 30 bits large) without saturation. ``D`` takes the place of
+The detector output is ``D = Im_det >>> DS``, with ``DS`` = 6 in the small
+build and 5 in the large build, which fits the width of ``S`` (28 bits
+small, 30 bits large) without saturation. ``D`` takes the place of
 ``S`` in the loop filter, the centroid bias and the clamps are unchanged.
-The shift of 6 puts the slope of ``D`` at lock near that of ``S`` at the AGC
-target power and zero DGD. On the noise-free channel model the slope of
-``D``, computed bit for bit as above, is 0.82 of that of ``S`` in the small
-build and 0.70 in the large build, the nearest power of two in both.
+``DS`` puts the slope of ``D`` at lock near that of ``S`` at the AGC target
+power and zero DGD. On the noise-free channel model the slope of ``D``,
+computed bit for bit as above, is 0.82 of that of ``S`` in the small build
+and 1.40 in the large build, the nearest power of two in both.
 
 The acquisition estimator forms the same kind of determinant (below), so
 ``det C`` near lock is a positive real number at either parity, and ``D``
@@ -833,8 +834,10 @@ the phasor of the block is
 
    Z = (sat18(Re_det >>> 13), sat18(Im_det >>> 13))
 
-``Z`` gives the phase ``ph`` through the normalization and CORDIC of the
-trace form, taken from block E as there. It turns at twice the timing rate.
+``Z`` turns at twice the timing rate. One block's ``Z`` is too noisy for the
+phase, so the phasors of blocks E - 2, E - 1 and E are added exactly (20 bits
+each part), and ``ph`` is the angle of that sum through the normalization and
+CORDIC of the trace form. It refers to the middle of block E - 1.
 
 The determinant is too noisy block by block to measure the rate, because the
 self-noise of the off-diagonal entries enters it as a product of two noise
@@ -869,7 +872,7 @@ gives ``rot``, the rotation over L blocks. The solution becomes
 .. code-block:: text
 
    d0    = clamp((-rot*KD + 2^15) >>> 16, 0, 65536)      KD = round(2^20 / (L*P))
-   phl   = (ph + (((2*D_EXT - 1)*rot) >>> log2(L))) mod 2^20
+   phl   = (ph + (((2*D_EXT + 1)*rot) >>> log2(L))) mod 2^20
    phase = ((-phl) mod 2^20) * 16
 
 ``KD`` is 4096 in the small build and 2731 in the large build. ``D_EXT`` is
@@ -972,9 +975,10 @@ the lock path another four for the magnitudes and ``mid``/``cen``.
 
 An EB block on ``eb_x_i`` in cycle c has its ``D`` at the loop filter in
 cycle c + 10 (small) or c + 11 (large), and uses the centroid bias ``B`` of
-that cycle. The recommended gains hold the longer loop delay. The loop
-bandwidth is far below the rate at which four more cycles of delay matter,
-and the lower slope of ``D`` leaves the gain below that of the trace form.
+that cycle. The recommended gains serve both forms and hold the longer loop
+delay, because the loop bandwidth is far below the rate at which four more
+cycles of delay matter. One step stronger or weaker gains gave no lower
+timing error in the small build at DGD 0.5.
 
 Changing the form
 ~~~~~~~~~~~~~~~~~

@@ -40,7 +40,8 @@ module svl_tloop_est
   localparam int DET_STAGES = 4;  // entry scaling and the determinant, in place of one stage
   localparam int D_EXT = TREE_STAGES + 28;
   localparam int EXT_MUL = 2 * D_EXT - 1;
-  localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1;
+  localparam int END_BLOCKS_DET = 3;  // blocks whose phasors give the phase
+  localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1 + (END_BLOCKS_DET - 1);
   localparam int K_RATE = ((1 << 19) + P / 2) / P;
   localparam int LAG_DET = (P == 32) ? 8 : 4;  // blocks between the matrices of one product
   localparam int LAG_DET_LOG2 = $clog2(LAG_DET);
@@ -308,7 +309,8 @@ module svl_tloop_est
     return Z_W'(shifted);
   endfunction
 
-  logic signed [Z_W-1:0] zr_q, zi_q, zr1_q, zi1_q, zr2_q, zi2_q, zr_end_q, zi_end_q;
+  logic signed [Z_W-1:0] zr_q, zi_q, zr1_q, zi1_q, zr2_q, zi2_q;
+  logic signed [Z_W+1:0] zr_end_q, zi_end_q;
   tag_e tag_z;
   tag_e tag_prod;
 
@@ -338,8 +340,15 @@ module svl_tloop_est
       zi2_q <= zi1_q;
     end
     if (tag_z == TAG_LAST) begin
-      zr_end_q <= zr_q;
-      zi_end_q <= zi_q;
+      // The determinant of one block is too noisy for the phase, so the last
+      // three are summed and the extrapolation starts from the middle one.
+      if (det_i) begin
+        zr_end_q <= (Z_W + 2)'(zr_q) + (Z_W + 2)'(zr1_q) + (Z_W + 2)'(zr2_q);
+        zi_end_q <= (Z_W + 2)'(zi_q) + (Z_W + 2)'(zi1_q) + (Z_W + 2)'(zi2_q);
+      end else begin
+        zr_end_q <= (Z_W + 2)'(zr_q);
+        zi_end_q <= (Z_W + 2)'(zi_q);
+      end
     end
   end
 

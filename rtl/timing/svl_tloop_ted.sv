@@ -136,7 +136,7 @@ module svl_tloop_ted
   localparam int ENTRY_W = 16;
   localparam int DET_W = 34;
   localparam int ENTRY_SHIFT = (P == 32) ? 6 : 7;
-  localparam int DET_SHIFT = 6;
+  localparam int DET_SHIFT = (P == 32) ? 6 : 5;
   localparam int LOCK_SHIFT = 9;
   localparam int DET_STAGES = 1 + 3;  // entry scaling, then the determinant
   localparam int DET_TAG_DELAY = TAG_DELAY + DET_STAGES;
