@@ -977,8 +977,7 @@ An EB block on ``eb_x_i`` in cycle c has its ``D`` at the loop filter in
 cycle c + 10 (small) or c + 11 (large), and uses the centroid bias ``B`` of
 that cycle. The recommended gains serve both forms and hold the longer loop
 delay, because the loop bandwidth is far below the rate at which four more
-cycles of delay matter. One step stronger or weaker gains gave no lower
-timing error in the small build at DGD 0.5.
+cycles of delay matter.
 
 Changing the form
 ~~~~~~~~~~~~~~~~~
