@@ -15,6 +15,7 @@ module svl_tloop_est
     input  smp_t [    EP-1:0] x_i,
     input  smp_t [    EP-1:0] y_i,
     input  logic              valid_i,
+    input  logic              det_i,       // determinant form, held through an acquisition
     output logic              last_o,
     output logic              done_o,
     output logic [STEP_W-1:0] delta_o,
@@ -36,9 +37,15 @@ module svl_tloop_est
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_STAGES = 1 + CORDIC_ITER;  // fold, then one iteration per stage
   localparam int SOLVE_STAGES = 2 + CORDIC_STAGES + 2;
+  localparam int DET_STAGES = 4;  // entry scaling and the determinant, in place of one stage
   localparam int D_EXT = TREE_STAGES + 28;
   localparam int EXT_MUL = 2 * D_EXT - 1;
+  localparam int END_BLOCKS_DET = 3;  // blocks whose phasors give the phase
+  localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1 + (END_BLOCKS_DET - 1);
   localparam int K_RATE = ((1 << 19) + P / 2) / P;
+  localparam int LAG_DET = (P == 32) ? 8 : 4;  // blocks between the matrices of one product
+  localparam int LAG_DET_LOG2 = $clog2(LAG_DET);
+  localparam int K_RATE_DET = ((1 << 20) + LAG_DET * P / 2) / (LAG_DET * P);
   localparam int DISCARD = 16;
   localparam int N_W = 17;
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
@@ -63,7 +70,7 @@ module svl_tloop_est
     if (count_i && valid_i) begin
       if (count_q == last_index) begin
         tag_in = TAG_LAST;
-      end else if (count_q >= N_W'(DISCARD + 2)) begin
+      end else if (count_q >= N_W'(DISCARD + (det_i ? LAG_DET : 2))) begin
         tag_in = TAG_SUM;
       end else if (count_q >= N_W'(DISCARD)) begin
         tag_in = TAG_HIST;
@@ -160,8 +167,124 @@ module svl_tloop_est
       .sum_o(zi_full)
   );
 
+  // TONE MATRIX
+  // Leaves of odd samples enter inverted like those of the trace form, and
+  // their count is added back when the entries are scaled.
+  localparam int ENTRY_W = 16;
+  localparam int DET_W = 34;
+  localparam int ENTRY_SHIFT = (P == 32) ? 1 : 3;
+  localparam int DET_Z_SHIFT = 13;
+  localparam int ENTRY_SUM_W = Z_FULL_W + 1;
+
+  logic signed [EP-1:0][PQ_W-1:0] txx_q, tyy_q, tr_q, ti_q, ixx_q, iyy_q;
+  logic signed [EP-1:0][PQ_W-1:0] kr_a_q, kr_b_q, ki_a_q, ki_b_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < EP; k++) begin
+      u_t ux, uy, xp, yp;
+      logic signed [9:0][PQ_W-1:0] term;
+      ux = ux_q[k];
+      uy = uy_q[k];
+      xp = (k == 0) ? ux_last_q : ux_q[(k+EP-1)%EP];
+      yp = (k == 0) ? uy_last_q : uy_q[(k+EP-1)%EP];
+      term[0] = PQ_W'(ux.re * ux.re) + PQ_W'(ux.im * ux.im);
+      term[1] = PQ_W'(uy.re * uy.re) + PQ_W'(uy.im * uy.im);
+      term[2] = PQ_W'(ux.re * uy.re) + PQ_W'(ux.im * uy.im);
+      term[3] = PQ_W'(ux.im * uy.re) - PQ_W'(ux.re * uy.im);
+      term[4] = PQ_W'(ux.re * xp.re) + PQ_W'(ux.im * xp.im);
+      term[5] = PQ_W'(uy.re * yp.re) + PQ_W'(uy.im * yp.im);
+      term[6] = PQ_W'(ux.re * yp.re) + PQ_W'(ux.im * yp.im);
+      term[7] = PQ_W'(uy.re * xp.re) + PQ_W'(uy.im * xp.im);
+      term[8] = PQ_W'(ux.im * yp.re) - PQ_W'(ux.re * yp.im);
+      term[9] = PQ_W'(uy.re * xp.im) - PQ_W'(uy.im * xp.re);
+      if (k % 2 == 1) term = ~term;
+      txx_q[k]  <= term[0];
+      tyy_q[k]  <= term[1];
+      tr_q[k]   <= term[2];
+      ti_q[k]   <= term[3];
+      ixx_q[k]  <= term[4];
+      iyy_q[k]  <= term[5];
+      kr_a_q[k] <= term[6];
+      kr_b_q[k] <= term[7];
+      ki_a_q[k] <= term[8];
+      ki_b_q[k] <= term[9];
+    end
+  end
+
+  logic signed [9:0][Z_FULL_W-1:0] entry_sum;
+
+  for (genvar e = 0; e < 10; e++) begin : g_entry
+    logic signed [EP-1:0][PQ_W-1:0] leaves;
+
+    always_comb begin
+      unique case (e)
+        0: leaves = txx_q;
+        1: leaves = tyy_q;
+        2: leaves = tr_q;
+        3: leaves = ti_q;
+        4: leaves = ixx_q;
+        5: leaves = iyy_q;
+        6: leaves = kr_a_q;
+        7: leaves = kr_b_q;
+        8: leaves = ki_a_q;
+        default: leaves = ki_b_q;
+      endcase
+    end
+
+    svl_sum_tree #(
+        .N     (EP),
+        .IN_W  (PQ_W),
+        .OUT_W (Z_FULL_W),
+        .STAGES(TREE_STAGES)
+    ) u_sum (
+        .clk_i(clk_i),
+        .en_i (1'b1),
+        .d_i  (leaves),
+        .sum_o(entry_sum[e])
+    );
+  end
+
+  function automatic logic signed [ENTRY_W-1:0] sat_entry(input logic signed [ENTRY_SUM_W-1:0] v);
+    if (v > ENTRY_SUM_W'(32767)) return 16'sd32767;
+    if (v < -ENTRY_SUM_W'(32768)) return -16'sd32768;
+    return ENTRY_W'(v);
+  endfunction
+
+  function automatic logic signed [ENTRY_SUM_W-1:0] restore(input logic signed [Z_FULL_W-1:0] v);
+    return ENTRY_SUM_W'(v) + ENTRY_SUM_W'(P);
+  endfunction
+
+  logic signed [ENTRY_W-1:0] qxx_q, qyy_q, qr_q, qi_q, gxx_q, gyy_q, gr_q, gi_q;
+
+  always_ff @(posedge clk_i) begin
+    qxx_q <= sat_entry(restore(entry_sum[0]) >>> ENTRY_SHIFT);
+    qyy_q <= sat_entry(restore(entry_sum[1]) >>> ENTRY_SHIFT);
+    qr_q  <= sat_entry(restore(entry_sum[2]) >>> ENTRY_SHIFT);
+    qi_q  <= sat_entry(restore(entry_sum[3]) >>> ENTRY_SHIFT);
+    gxx_q <= sat_entry(restore(entry_sum[4]) >>> ENTRY_SHIFT);
+    gyy_q <= sat_entry(restore(entry_sum[5]) >>> ENTRY_SHIFT);
+    gr_q  <= sat_entry((restore(entry_sum[6]) + restore(entry_sum[7])) >>> (ENTRY_SHIFT + 1));
+    gi_q  <= sat_entry((restore(entry_sum[8]) + restore(entry_sum[9])) >>> (ENTRY_SHIFT + 1));
+  end
+
+  logic signed [DET_W-1:0] det_re, det_im;
+
+  svl_tloop_det u_det (
+      .clk_i(clk_i),
+      .qxx_i(qxx_q),
+      .qyy_i(qyy_q),
+      .qr_i (qr_q),
+      .qi_i (qi_q),
+      .gxx_i(gxx_q),
+      .gyy_i(gyy_q),
+      .gr_i (gr_q),
+      .gi_i (gi_q),
+      .re_o (det_re),
+      .im_o (det_im)
+  );
+
   // TAGS TO THE ACCUMULATOR
-  localparam int TAG_DELAY = 2 + TREE_STAGES + 2;
+  localparam int TAG_DELAY = 2 + TREE_STAGES + 2 + DET_STAGES;
   tag_e [TAG_DELAY-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,16 +309,30 @@ module svl_tloop_est
     return Z_W'(shifted);
   endfunction
 
-  logic signed [Z_W-1:0] zr_q, zi_q, zr1_q, zi1_q, zr2_q, zi2_q, zr_end_q, zi_end_q;
+  logic signed [Z_W-1:0] zr_q, zi_q, zr1_q, zi1_q, zr2_q, zi2_q;
+  logic signed [Z_W+1:0] zr_end_q, zi_end_q;
   tag_e tag_z;
   tag_e tag_prod;
 
-  assign tag_z = tag_q[TREE_STAGES+2];
-  assign tag_prod = tag_q[TREE_STAGES+3];
+  assign tag_z = det_i ? tag_q[TREE_STAGES+2+DET_STAGES] : tag_q[TREE_STAGES+2];
+  assign tag_prod = det_i ? tag_q[TREE_STAGES+3+DET_STAGES] : tag_q[TREE_STAGES+3];
 
+  function automatic logic signed [Z_W-1:0] scale_det(input logic signed [DET_W-1:0] v);
+    logic signed [DET_W-1:0] shifted;
+    shifted = v >>> DET_Z_SHIFT;
+    if (shifted > DET_W'(Z_MAX)) begin
+      return Z_MAX;
+    end else if (shifted < DET_W'(Z_MIN)) begin
+      return Z_MIN;
+    end
+    return Z_W'(shifted);
+  endfunction
+
+  // The determinant leaves its pipeline DET_STAGES cycles after the trace
+  // sums, and the tags of the form are read that much later.
   always_ff @(posedge clk_i) begin
-    zr_q <= scale_z(zr_full + Z_FULL_W'(P));
-    zi_q <= scale_z(zi_full + Z_FULL_W'(P));
+    zr_q <= det_i ? scale_det(det_re) : scale_z(zr_full + Z_FULL_W'(P));
+    zi_q <= det_i ? scale_det(det_im) : scale_z(zi_full + Z_FULL_W'(P));
     if (tag_z != TAG_NONE) begin
       zr1_q <= zr_q;
       zi1_q <= zi_q;
@@ -203,21 +340,81 @@ module svl_tloop_est
       zi2_q <= zi1_q;
     end
     if (tag_z == TAG_LAST) begin
-      zr_end_q <= zr_q;
-      zi_end_q <= zi_q;
+      // The determinant of one block is too noisy for the phase, so the last
+      // three are summed and the extrapolation starts from the middle one.
+      if (det_i) begin
+        zr_end_q <= (Z_W + 2)'(zr_q) + (Z_W + 2)'(zr1_q) + (Z_W + 2)'(zr2_q);
+        zi_end_q <= (Z_W + 2)'(zi_q) + (Z_W + 2)'(zi1_q) + (Z_W + 2)'(zi2_q);
+      end else begin
+        zr_end_q <= (Z_W + 2)'(zr_q);
+        zi_end_q <= (Z_W + 2)'(zi_q);
+      end
     end
   end
 
+  // MATRIX ROTATION
+  // The determinant is too noisy block by block for the rate, because the
+  // off-diagonal self-noise enters it squared. The rate is taken instead from
+  // the inner product of matrices LAG_DET blocks apart, which turns at the
+  // timing rate whatever the DGD and has no noise-by-noise bias.
+  localparam int C_W = ENTRY_W + 1;
+  localparam int CP_W = 2 * C_W;
+
+  typedef struct packed {
+    logic signed [C_W-1:0] re;
+    logic signed [C_W-1:0] im;
+  } c_t;
+
+  c_t [3:0] c_q;  // xx, yy, xy, yx
+  c_t [LAG_DET-1:0][3:0] c_hist_q;
+  logic signed [3:0][CP_W-1:0] c_rr_q, c_ii_q, c_ir_q, c_ri_q;
+  logic signed [3:0][CP_W:0] pair_re_q, pair_im_q;
+  logic signed [ZP_W-1:0] half_re_a_q, half_re_b_q, half_im_a_q, half_im_b_q;
+  tag_e tag_c;
+
+  assign tag_c = tag_q[TREE_STAGES+3];
+
+  always_ff @(posedge clk_i) begin
+    c_q[0] <= '{re: C_W'(qxx_q), im: C_W'(gxx_q)};
+    c_q[1] <= '{re: C_W'(qyy_q), im: C_W'(gyy_q)};
+    c_q[2] <= '{re: C_W'(qr_q) - C_W'(gi_q), im: C_W'(qi_q) + C_W'(gr_q)};
+    c_q[3] <= '{re: C_W'(qr_q) + C_W'(gi_q), im: C_W'(gr_q) - C_W'(qi_q)};
+    if (tag_c != TAG_NONE) begin
+      c_hist_q <= {c_hist_q[LAG_DET-2:0], c_q};
+    end
+    for (int e = 0; e < 4; e++) begin
+      c_rr_q[e] <= c_q[e].re * c_hist_q[LAG_DET-1][e].re;
+      c_ii_q[e] <= c_q[e].im * c_hist_q[LAG_DET-1][e].im;
+      c_ir_q[e] <= c_q[e].im * c_hist_q[LAG_DET-1][e].re;
+      c_ri_q[e] <= c_q[e].re * c_hist_q[LAG_DET-1][e].im;
+      pair_re_q[e] <= (CP_W + 1)'($signed(c_rr_q[e])) + (CP_W + 1)'($signed(c_ii_q[e]));
+      pair_im_q[e] <= (CP_W + 1)'($signed(c_ir_q[e])) - (CP_W + 1)'($signed(c_ri_q[e]));
+    end
+    half_re_a_q <= ZP_W'($signed(pair_re_q[0])) + ZP_W'($signed(pair_re_q[1]));
+    half_re_b_q <= ZP_W'($signed(pair_re_q[2])) + ZP_W'($signed(pair_re_q[3]));
+    half_im_a_q <= ZP_W'($signed(pair_im_q[0])) + ZP_W'($signed(pair_im_q[1]));
+    half_im_b_q <= ZP_W'($signed(pair_im_q[2])) + ZP_W'($signed(pair_im_q[3]));
+  end
+
   // TWO-BLOCK ROTATION
+  // In the determinant form the product registers carry the halves of the
+  // matrix inner product, so the accumulator path is the same in both forms.
   logic signed [ZP_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
   logic signed [ACC_W-1:0] acc_re_q, acc_im_q;
   logic signed [ZP_W:0] rot_re, rot_im;
 
   always_ff @(posedge clk_i) begin
-    prod_rr_q <= zr_q * zr2_q;
-    prod_ii_q <= zi_q * zi2_q;
-    prod_ir_q <= zi_q * zr2_q;
-    prod_ri_q <= zr_q * zi2_q;
+    if (det_i) begin
+      prod_rr_q <= half_re_a_q;
+      prod_ii_q <= half_re_b_q;
+      prod_ir_q <= half_im_a_q;
+      prod_ri_q <= -half_im_b_q;
+    end else begin
+      prod_rr_q <= zr_q * zr2_q;
+      prod_ii_q <= zi_q * zi2_q;
+      prod_ir_q <= zi_q * zr2_q;
+      prod_ri_q <= zr_q * zi2_q;
+    end
   end
 
   assign rot_re = ((ZP_W + 1)'(prod_rr_q) + (ZP_W + 1)'(prod_ii_q)) >>> R_SHIFT;
@@ -364,13 +561,14 @@ module svl_tloop_est
   logic [ANG_W-1:0] phase_load;
 
   always_ff @(posedge clk_i) begin
-    step_mul_q  <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(K_RATE));
-    extend_q    <= EXT_W'($signed(rate_angle)) * EXT_W'(EXT_MUL);
+    step_mul_q  <= -(DMUL_W'($signed(rate_angle)) * DMUL_W'(det_i ? K_RATE_DET : K_RATE));
+    extend_q    <= EXT_W'($signed(rate_angle)) * EXT_W'(det_i ? EXT_MUL_DET : EXT_MUL);
     phase_end_q <= end_angle;
   end
 
   assign step_round = (step_mul_q + ROUND_HALF) >>> 16;
-  assign phase_load = phase_end_q + ANG_W'(extend_q >>> 2);
+  // The rotation spans LAG_DET blocks, and the determinant turns at twice the timing rate.
+  assign phase_load = phase_end_q + ANG_W'(extend_q >>> (det_i ? LAG_DET_LOG2 : 2));
 
   always_ff @(posedge clk_i) begin
     if (step_round < 0) begin
