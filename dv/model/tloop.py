@@ -138,7 +138,7 @@ def gains_of(loop, cfg):
 
 class TloopConfig:
     def __init__(self, acq_en=1, acq_log2=7, kp_shift=7, ki_shift=5, lock_win_log2=7, lock_on=31457,
-                 lock_off=32113, cent_en=0, cent_shift=5, cent_dead=128, acq_timeout=0):
+                 lock_off=32113, cent_en=0, cent_shift=5, cent_dead=128, acq_timeout=0, ted_det=0):
         self.acq_en = int(acq_en)
         self.acq_log2 = int(acq_log2)
         self.kp_shift = int(kp_shift)
@@ -150,13 +150,14 @@ class TloopConfig:
         self.cent_shift = int(cent_shift)
         self.cent_dead = int(cent_dead)
         self.acq_timeout = int(acq_timeout)
+        self.ted_det = int(ted_det)
 
     def pack(self):
         word = 0
         for value, width in ((self.acq_en, 1), (self.acq_log2, 4), (self.kp_shift, 5), (self.ki_shift, 5),
                              (self.lock_win_log2, 4), (self.lock_on, 16), (self.lock_off, 16),
                              (self.cent_en, 1), (self.cent_shift, 5), (self.cent_dead, 8),
-                             (self.acq_timeout, 16)):
+                             (self.acq_timeout, 16), (self.ted_det, 1)):
             word = (word << width) | (value & ((1 << width) - 1))
         return word
 
