@@ -167,6 +167,11 @@ def rotation_matrix(angle, phase=0.0):
     return np.array([[c, -s * np.exp(-1j * phase)], [s * np.exp(1j * phase), c]])
 
 
+def principal_states(angle_deg, phase=0.0):
+    """Principal states turned by angle_deg from X and Y, for ChannelConfig.psp."""
+    return rotation_matrix(np.deg2rad(angle_deg), phase)
+
+
 def _unitary(spec, rng):
     if spec is None:
         return np.eye(2, dtype=complex)
@@ -316,6 +321,16 @@ def drifting_dgd(states, times, cfg):
     dgd = cfg.dgd + cfg.dgd_rate * (times - times[0])
     split = np.stack([sample_grid(field[0], times - dgd / 2), sample_grid(field[1], times + dgd / 2)])
     return rot @ split
+
+
+def state_times(tau, cfg):
+    """Symbol time seen by each principal state at the sample times tau, (2, samples).
+
+    The DGD is split evenly, so tau stays the mean timing phase of the two states at any DGD.
+    """
+    tau = np.asarray(tau, dtype=float)
+    dgd = cfg.dgd + cfg.dgd_rate * (tau - tau[..., :1])
+    return np.stack([tau - dgd / 2, tau + dgd / 2])
 
 
 def quantize(v):
