@@ -22,6 +22,8 @@ class FloatConfig:
     tl_kp: float = 2 ** -6
     tl_ki: float = 2 ** -18
     tl_delay: int = 3  # timing loop delay in blocks
+    ted_form: str = "trace"  # "trace" (Gardner sum) or "det" (determinant form)
+    rolloff: float = 0.2  # pulse roll-off, which sets the tone at lock that scales the determinant form
     tl_settle: int = 512  # timing-loop blocks dropped before the equalizer starts
     cma_x: int = 256  # X-only CMA updates
     cma_xy: int = 256  # joint CMA updates
@@ -84,6 +86,42 @@ def cubic(x, pos):
     return c0 * x[:, base - 1] + c1 * x[:, base] + c2 * x[:, base + 1] + c3 * x[:, base + 2]
 
 
+# DETECTOR MATRICES
+def gardner_matrix(block):
+    """G, the Hermitian part of the sum of r(n-1/2) (r(n) - r(n-1))^H over the block's symbols."""
+    centres, mids = block[:, 0::2], block[:, 1::2]
+    g = mids[:, :-1] @ np.conj(centres[:, 1:] - centres[:, :-1]).T
+    return (g + np.conj(g).T) / 2
+
+
+def tone_matrix(block):
+    """Q, the in-phase part of the 2-sps tone, the sum of (-1)^k r(k) r(k)^H."""
+    sign = np.where(np.arange(block.shape[1]) % 2 == 0, 1.0, -1.0)
+    return (block * sign) @ np.conj(block).T
+
+
+def detector_matrix(block):
+    return tone_matrix(block) + 1j * gardner_matrix(block)
+
+
+def tone_at_lock(cfg):
+    """Q of one state at lock relative to P times its power: 4 rolloff / pi for a root-raised-cosine pulse."""
+    return 4 * cfg.rolloff / np.pi
+
+
+def timing_error(block, cfg):
+    """Detector output scaled to the timing error in symbols near lock, positive when sampling early.
+
+    The trace form is -Im tr C, the Gardner sum. The determinant form -Im det C has the same slope
+    at zero DGD, where det C = (q + jg)^2 and so Im det C = q Im tr C.
+    """
+    scale = np.mean(np.abs(block) ** 2) * cfg.p
+    c = detector_matrix(block)
+    if cfg.ted_form == "trace":
+        return -np.imag(np.trace(c)) / scale
+    return -np.imag(np.linalg.det(c)) / (tone_at_lock(cfg) * scale * scale)
+
+
 def spectral_line(x, p, blocks):
     """Sample rate offset and the position of the first symbol centre of the last window block.
 
@@ -108,13 +146,41 @@ def spectral_line(x, p, blocks):
     return eps, last * keep + 2 * ((-phase / (2 * np.pi)) % 1.0) * (1 + eps)
 
 
+def tone_line(x, p, first, blocks):
+    """Spectral-line matrix of every block from first: sum (-1)^k (r(k) r(k)^H + j Herm r(k) r(k-1)^H)."""
+    keep = 2 * p
+    sign = np.where(np.arange(keep) % 2 == 0, 1.0, -1.0)
+    out = []
+    for b in range(first, first + blocks):
+        cur = x[:, b * keep:(b + 1) * keep]
+        prev = x[:, b * keep - 1:(b + 1) * keep - 1]
+        lag = (cur * sign) @ np.conj(prev).T
+        out.append((cur * sign) @ np.conj(cur).T + 0.5j * (lag + np.conj(lag).T))
+    return np.array(out)
+
+
+def spectral_line_det(x, p, blocks):
+    """spectral_line for the determinant form: det of the tone matrix turns at twice the timing rate,
+    and its half angle gives the mean phase of the two principal states, modulo half a symbol.
+    """
+    keep = 2 * p
+    first = 2
+    z = np.linalg.det(tone_line(x, p, first, blocks + 2))
+    rotation = np.angle(np.sum(z[2:] * np.conj(z[:-2])))
+    eps = -rotation / (8 * np.pi * p)
+    last = first + blocks + 1
+    phase = (np.angle(z[-1]) + 2 * np.pi * eps * p) / 2
+    return eps, last * keep + 2 * ((-phase / (2 * np.pi)) % 0.5) * (1 + eps)
+
+
 def timing(x, cfg):
     """Gardner-tracked interpolation to 2 samples per symbol, preloaded from the spectral line.
 
     Returns the samples and their positions in the input stream.
     """
     p = cfg.p
-    eps, pos = spectral_line(x, p, cfg.acq_blocks)
+    line = spectral_line if cfg.ted_form == "trace" else spectral_line_det
+    eps, pos = line(x, p, cfg.acq_blocks)
     delta = 1.0 + eps
     integ = eps
     limit = x.shape[1] - 8
@@ -125,9 +191,12 @@ def timing(x, cfg):
         block = cubic(x, grid)
         out.append(block)
         where.append(grid)
-        centres, mids = block[:, 0::2], block[:, 1::2]
-        err = np.sum(np.real(np.conj(mids[:, :-1]) * (centres[:, :-1] - centres[:, 1:])))
-        err /= np.mean(np.abs(block) ** 2) * p
+        if cfg.ted_form == "trace":
+            centres, mids = block[:, 0::2], block[:, 1::2]
+            err = np.sum(np.real(np.conj(mids[:, :-1]) * (centres[:, :-1] - centres[:, 1:])))
+            err /= np.mean(np.abs(block) ** 2) * p
+        else:
+            err = timing_error(block, cfg)
         pending.append(err)
         e = pending.pop(0)
         integ += cfg.tl_ki * e
