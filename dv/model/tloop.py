@@ -17,9 +17,14 @@ ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81,
 START, ACQ, SOLVE, WAIT, TRACK = range(5)
 
 
-def latencies(p):
+DET_EXTRA = 4  # determinant stages on every path that uses it
+DET_LOCK_EXTRA = 4  # and the magnitudes of the lock detector
+
+
+def latencies(p, det=False):
     """(block E to pulse, D_EXT, EB block to step) in cycles."""
-    return (30, 31, 9) if p == 32 else (31, 32, 10)
+    base = (30, 31, 9) if p == 32 else (31, 32, 10)
+    return tuple(v + DET_EXTRA for v in base) if det else base
 
 
 def detector_width(p):
@@ -27,9 +32,9 @@ def detector_width(p):
     return 28 if p == 32 else 30
 
 
-def lock_delay(p):
+def lock_delay(p, det=False):
     """EB block ending a lock window to its metric and lock on stat_o."""
-    return 22 if p == 32 else 23
+    return (22 if p == 32 else 23) + (DET_EXTRA + DET_LOCK_EXTRA if det else 0)
 
 
 def midpoint_share(block_x, block_y):
@@ -132,6 +137,120 @@ def gardner(block_x, block_y, history, p):
     return total, (np.asarray(block_x)[-2:], np.asarray(block_y)[-2:])
 
 
+# DETERMINANT FORM
+def parts(v):
+    return np.real(v).astype(np.int64), np.imag(v).astype(np.int64)
+
+
+def quarter(v):
+    """8-bit copy of every component, as complex integers."""
+    re, im = parts(v)
+    return (re >> 2) + 1j * (im >> 2)
+
+
+def sat16(v):
+    return int(sat(int(v), 16))
+
+
+def determinant(qxx, qyy, qr, qi, gxx, gyy, gr, gi):
+    """(Re_det, Im_det) of C = Q + jG from its 16-bit entries, exact."""
+    im_det = qxx * gyy + gxx * qyy - 2 * (qr * gr + qi * gi)
+    re_det = qxx * qyy - gxx * gyy + (gr * gr + gi * gi) - (qr * qr + qi * qi)
+    return re_det, im_det
+
+
+def entry_shift(p):
+    return 6 if p == 32 else 7
+
+
+def detector_det(block_x, block_y, history, p):
+    """(Re_det, Im_det) of one EB block; history as for gardner()."""
+    es = entry_shift(p)
+    j = np.arange(p)
+    m, a, b = 2 * j + 1, 2 * j, 2 * j + 2
+    gardner_sum, full, quarters = [], [], []
+    for pol, block in enumerate((block_x, block_y)):
+        stream = np.concatenate([history[pol], block])
+        re, im = parts(stream)
+        gardner_sum.append(int(np.sum(re[m] * (re[a] - re[b]) + im[m] * (im[a] - im[b]))))
+        quarters.append(parts(quarter(stream)))
+    sign = np.where(np.arange(2 * p) % 2 == 0, 1, -1)
+    (xr, xi), (yr, yi) = quarters
+    cur = slice(2, 2 * p + 2)
+    qxx = int(np.sum(sign * (xr[cur] ** 2 + xi[cur] ** 2)))
+    qyy = int(np.sum(sign * (yr[cur] ** 2 + yi[cur] ** 2)))
+    qxy_re = int(np.sum(sign * (xr[cur] * yr[cur] + xi[cur] * yi[cur])))
+    qxy_im = int(np.sum(sign * (xi[cur] * yr[cur] - xr[cur] * yi[cur])))
+
+    # H = sum mx conj(dy) + conj(my) dx
+    mxr, mxi, myr, myi = xr[m], xi[m], yr[m], yi[m]
+    dxr, dxi = xr[a] - xr[b], xi[a] - xi[b]
+    dyr, dyi = yr[a] - yr[b], yi[a] - yi[b]
+    h_re = int(np.sum(mxr * dyr + mxi * dyi + myr * dxr + myi * dxi))
+    h_im = int(np.sum(mxi * dyr - mxr * dyi + myr * dxi - myi * dxr))
+
+    return determinant(sat16(qxx >> (es - 4)), sat16(qyy >> (es - 4)), sat16(qxy_re >> (es - 4)),
+                       sat16(qxy_im >> (es - 4)), sat16(gardner_sum[0] >> es), sat16(gardner_sum[1] >> es),
+                       sat16(h_re >> (es - 3)), sat16(h_im >> (es - 3)))
+
+
+def detector_output(re_im_det):
+    return re_im_det[1] >> 6
+
+
+def det_share(re_im_det):
+    """(mid, cen) of the determinant form's lock detector for one block."""
+    re_det, im_det = re_im_det
+    a = abs(im_det) >> 9
+    b = abs(re_det) >> 9
+    return (a + 2 * b, a) if re_det < 0 else (a, a + 2 * b)
+
+
+def estimator_shift(p):
+    return 1 if p == 32 else 3
+
+
+def spectral_line_det(x, y, last, p):
+    """Z of one CD block in the determinant form, and the new history; `last` as for spectral_line()."""
+    ee = estimator_shift(p)
+    ux, uy = quarter(x), quarter(y)
+    (xr, xi), (yr, yi) = parts(np.concatenate([[last[0]], ux])), parts(np.concatenate([[last[1]], uy]))
+    k, prev = slice(1, None), slice(None, -1)
+    sign = np.where(np.arange(2 * p) % 2 == 0, 1, -1)
+    txx = int(np.sum(sign * (xr[k] ** 2 + xi[k] ** 2)))
+    tyy = int(np.sum(sign * (yr[k] ** 2 + yi[k] ** 2)))
+    txy_re = int(np.sum(sign * (xr[k] * yr[k] + xi[k] * yi[k])))
+    txy_im = int(np.sum(sign * (xi[k] * yr[k] - xr[k] * yi[k])))
+    ixx = int(np.sum(sign * (xr[k] * xr[prev] + xi[k] * xi[prev])))
+    iyy = int(np.sum(sign * (yr[k] * yr[prev] + yi[k] * yi[prev])))
+
+    # K = sum s (ux[k] conj(uy[k-1]) + conj(uy[k]) ux[k-1])
+    k_re = int(np.sum(sign * (xr[k] * yr[prev] + xi[k] * yi[prev] + yr[k] * xr[prev] + yi[k] * xi[prev])))
+    k_im = int(np.sum(sign * (xi[k] * yr[prev] - xr[k] * yi[prev] + yr[k] * xi[prev] - yi[k] * xr[prev])))
+
+    re_det, im_det = determinant(sat16(txx >> ee), sat16(tyy >> ee), sat16(txy_re >> ee), sat16(txy_im >> ee),
+                                 sat16(ixx >> ee), sat16(iyy >> ee), sat16(k_re >> (ee + 1)),
+                                 sat16(k_im >> (ee + 1)))
+    z = (int(sat(re_det >> 13, 18)), int(sat(im_det >> 13, 18)))
+    return z, (ux[-1], uy[-1])
+
+
+def solve_det(acc, z_last, p):
+    """Preload of the determinant form: Z turns twice as fast, and no parity term."""
+    _, d_ext, _ = latencies(p, det=True)
+    rot = to_signed(cordic_angle(*acc), ANGLE_W)
+    ph = cordic_angle(*z_last)
+    k = round((1 << 18) / p)
+    d0 = min(max((-rot * k + (1 << 15)) >> 16, 0), DELTA_MAX)
+    phl = (ph + (((2 * d_ext - 1) * rot) >> 2)) % (1 << ANGLE_W)
+    return d0, ((-phl) % (1 << ANGLE_W)) * 16
+
+
+def joint_centroid(centroid, centroid_y, joint):
+    """Centroid input of the determinant form: the rounded mean of X and Y, zero during X-only CMA."""
+    return (centroid + centroid_y + 1) >> 1 if joint else 0
+
+
 def gains_of(loop, cfg):
     return loop.loop_cfg[1] if loop.loop_cfg is not None else cfg
 
@@ -162,10 +281,11 @@ class TloopConfig:
         return word
 
     @staticmethod
-    def recommended(p):
+    def recommended(p, form="trace"):
+        det = int(form == "det")
         if p == 32:
-            return TloopConfig(1, 7, 8, 7, 7, 31457, 32113, 0, 10, 128)
-        return TloopConfig(1, 6, 11, 10, 5, 31457, 32113, 0, 10, 128)
+            return TloopConfig(1, 7, 8, 7, 7, 31457, 32113, 0, 10, 128, ted_det=det)
+        return TloopConfig(1, 6, 11, 10, 5, 31457, 32113, 0, 10, 128, ted_det=det)
 
 
 class Tloop:
@@ -173,8 +293,6 @@ class Tloop:
 
     def __init__(self, p):
         self.p = p
-        self.to_pulse, self.d_ext, self.to_step = latencies(p)
-        self.to_lock = lock_delay(p)
         self.cycle = 0
         self.history = (np.zeros(2, dtype=complex), np.zeros(2, dtype=complex))
         self.acq_cfg = None  # (epoch, cfg)
@@ -193,6 +311,7 @@ class Tloop:
         self.pending = []  # (visible cycle, d)
         self.freq_pending = []  # (visible cycle, integrator)
         self.pulse = None  # (cycle, d0)
+        self.pulse_det = False  # form of the acquisition that scheduled the pulse
         self.track_from = None
         self.count = 0
         self.lag = []
@@ -236,17 +355,33 @@ class Tloop:
                 "freq": self.freq, "acq_done": self.acq_done, "lock": self.lock, "lock_metric": self.metric,
                 "acq_restart": self.timeout_pulse == self.cycle}
 
+    def det_form(self):
+        """The detector form of the CD working copy."""
+        return self.acq_cfg is not None and bool(self.acq_cfg[1].ted_det)
+
+    def reload_acq(self, cd_valid, cd_epoch, cfg):
+        """Reload the CD working copy on a new epoch; True when the reload changes the form."""
+        if not cd_valid or (self.acq_cfg is not None and self.acq_cfg[0] == cd_epoch):
+            return False
+        old = self.acq_cfg
+        self.acq_cfg = (cd_epoch, cfg)
+        return old is not None and bool(old[1].ted_det) != bool(cfg.ted_det)
+
     def step(self, cd_x, cd_y, cd_valid, cd_epoch, eb_x, eb_y, eb_valid, eb_epoch, parity,
-             restart, cfg, centroid=0, centroid_valid=False):
+             restart, cfg, centroid=0, centroid_valid=False, centroid_y=0, centroid_joint=False):
         c = self.cycle
         self.output()
         gains_then = gains_of(self, cfg)
+        det_then = self.det_form()
 
         # PULSE
         if self.pulse is not None:
             when = self.pulse[0]
             if c == when - 1:
-                d0, self.phase = solve(self.acc, self.z_last, int(parity), self.p)
+                if self.pulse_det:
+                    d0, self.phase = solve_det(self.acc, self.z_last, self.p)
+                else:
+                    d0, self.phase = solve(self.acc, self.z_last, int(parity), self.p)
                 self.pulse = (when, d0)
                 self.pending = [(when, d0)]
                 self.freq_pending = [(when, d0 * 256)]
@@ -264,6 +399,8 @@ class Tloop:
             self.timeout_count = 0
 
         if restart:
+            # A form change in a restart cycle is taken by that restart, with no pulse of its own
+            self.reload_acq(cd_valid, cd_epoch, cfg)
             bias = int(sat(self.cent_acc >> gains_then.cent_shift, detector_width(self.p)))
             self.restart_state()
             self.bias = bias
@@ -284,6 +421,8 @@ class Tloop:
         # CENTROID
         # judged with the working copy as it stood at the start of the cycle
         gains = gains_then
+        if det_then:
+            centroid = joint_centroid(centroid, centroid_y, centroid_joint)
         excess = 0
         if centroid_valid and gains.cent_en and self.lock and self.pulses >= CENT_SKIP:
             if centroid > gains.cent_dead:
@@ -304,10 +443,11 @@ class Tloop:
 
         # SPECTRAL-LINE ESTIMATOR ON THE CD STREAM
         if cd_valid:
-            if self.acq_cfg is None or self.acq_cfg[0] != cd_epoch:
-                self.acq_cfg = (cd_epoch, cfg)
+            form_change = self.reload_acq(cd_valid, cd_epoch, cfg)
             acq = self.acq_cfg[1]
-            z, self.last_u = spectral_line(cd_x, cd_y, self.last_u, self.p)
+            det = self.det_form()
+            line = spectral_line_det if det else spectral_line
+            z, self.last_u = line(cd_x, cd_y, self.last_u, self.p)
             if self.mode == START:
                 self.mode = ACQ if acq.acq_en else TRACK
                 self.track_from = c + 1
@@ -324,7 +464,8 @@ class Tloop:
                 if n == last:
                     self.z_last = z
                     self.mode = SOLVE
-                    self.pulse = (c + self.to_pulse, 0)
+                    self.pulse = (c + latencies(self.p, det)[0], 0)
+                    self.pulse_det = det
             self.count += 1
 
             # TIME-OUT
@@ -334,23 +475,31 @@ class Tloop:
                     self.timeout_count = 0
                     self.timeout_pulse = c + 1
 
+            # A reload that changes the form restarts the loop as the time-out does
+            if form_change:
+                self.timeout_pulse = c + 1
+
         # GARDNER LOOP ON THE EB STREAM
         if eb_valid:
             if self.loop_cfg is None or self.loop_cfg[0] != eb_epoch:
                 self.loop_cfg = (eb_epoch, cfg)
             gains = self.loop_cfg[1]
+            det = self.det_form()
+            entries = detector_det(eb_x, eb_y, self.history, self.p) if det else None
             s, self.history = gardner(eb_x, eb_y, self.history, self.p)
+            if det:
+                s = detector_output(entries)
             if self.mode in (WAIT, TRACK) and self.track_from is not None and c >= self.track_from:
                 self.mode = TRACK
-                self.filter_queue.append((c + self.to_step - 3, s, gains))
+                self.filter_queue.append((c + latencies(self.p, det)[2] - 3, s, gains))
                 self.updates += 1
 
                 # lock window
-                mid, cen = midpoint_share(eb_x, eb_y)
+                mid, cen = det_share(entries) if det else midpoint_share(eb_x, eb_y)
                 self.win_mid += mid
                 self.win_total += mid + cen
                 if self.win_count >= (1 << gains.lock_win_log2) - 1:
-                    self.lock_pending.append((c + self.to_lock, lock_metric(self.win_mid, self.win_total),
+                    self.lock_pending.append((c + lock_delay(self.p, det), lock_metric(self.win_mid, self.win_total),
                                               gains.lock_on, gains.lock_off))
                     self.win_count = self.win_mid = self.win_total = 0
                 else:
@@ -372,7 +521,8 @@ class TimingGroup:
         self.blocks = {}
         self.cycle = 0
 
-    def step(self, bus, valid, epoch, restart, cfg, force=None, centroid=0, centroid_valid=False):
+    def step(self, bus, valid, epoch, restart, cfg, force=None, centroid=0, centroid_valid=False, centroid_y=0,
+             centroid_joint=False):
         """bus: (4, 2P) x.re, x.im, y.re, y.im of the CD output. force: (delta, load, phase) or None.
 
         Returns the loop's port values, the interpolator block on its output port (or None) and
@@ -394,6 +544,7 @@ class TimingGroup:
         x = bus[0] + 1j * bus[1]
         y = bus[2] + 1j * bus[3]
         self.loop.step(x, y, valid, epoch, eb.data[0] + 1j * eb.data[1], eb.data[2] + 1j * eb.data[3],
-                       eb.valid, eb.epoch, eb.parity, restart, cfg, centroid, centroid_valid)
+                       eb.valid, eb.epoch, eb.parity, restart, cfg, centroid, centroid_valid, centroid_y,
+                       centroid_joint)
         self.cycle += 1
         return loop, block, eb
