@@ -6,8 +6,10 @@ entry written as NAME@RUN holds only for the run RUN, the make test name and so
 the folder of the results file (tlock96 for the large build of tlock). An entry
 may give a pattern between slashes after the name; the failure message must
 then match it, so that a listed test failing for another reason still fails the
-run. A listed test that passes is reported so that it can leave the list.
+run. A name may hold * wildcards, for a family of generated tests. A listed test
+that passes is reported so that it can leave the list.
 """
+import fnmatch
 import os
 import re
 import sys
@@ -56,8 +58,9 @@ def failure_message(case):
 def is_known(known, name, run, message=None):
     """Listed for this run, and, where the entry has a pattern, failing with a matching message."""
     for key in (name, f"{name}@{run}"):
-        if key in known:
-            pattern = known[key]
+        entry = next((k for k in known if k == key or ("*" in k and fnmatch.fnmatchcase(key, k))), None)
+        if entry is not None:
+            pattern = known[entry]
             return message is None or pattern is None or bool(pattern.search(message))
     return False
 

@@ -3,7 +3,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from chan.channel import ChannelConfig
+from chan.channel import ChannelConfig, principal_states
 from chan.channel import run as channel_run
 from model.ebuf import Ebuf
 from model.interp import LAT_INTERP, Interp, lagrange_float
@@ -43,6 +43,8 @@ class Stimulus:
         self.cfg = [cfg or TloopConfig.recommended(p)] * cycles
         self.tau = None  # channel symbol time of every input sample
         self.symbols = None
+        self.mixed = False  # polarizations mixed or split by DGD, so raw samples carry no decisions
+        self.either_parity = False  # symbol centres may sit on the odd EB positions
 
     def set_stream(self, x, y):
         ep = self.x.shape[1]
@@ -54,12 +56,19 @@ class Stimulus:
 
 
 def channel_stimulus(p, cycles, ppm, seed, snr_db=12.0, tjit_amp=0.0, tjit_freq=0.0, cfg=None, noisy_snr_db=None,
-                     noisy_cycles=0):
-    """CD output stream from the channel model: no dispersion, FE at unity gain (4 x ADC code)."""
+                     noisy_cycles=0, dgd=0.0, psp=None):
+    """CD output stream from the channel model: no dispersion, FE at unity gain (4 x ADC code).
+
+    psp is the angle of the principal states in degrees, "random", or None for X and Y.
+    """
+    states = principal_states(psp) if isinstance(psp, (int, float)) else psp
     chan = channel_run(ChannelConfig(p=p, spacing=None, ppm=ppm, snr_db=snr_db, tjit_amp=tjit_amp,
-                                     tjit_freq=tjit_freq, acq_snr_db=noisy_snr_db, acq_blocks=noisy_cycles),
+                                     tjit_freq=tjit_freq, acq_snr_db=noisy_snr_db, acq_blocks=noisy_cycles,
+                                     dgd=dgd, psp=states),
                        cycles, seed)
     stim = Stimulus(p, cycles, cfg)
+    stim.mixed = bool(dgd) or psp is not None
+    stim.either_parity = bool(stim.cfg[0].ted_det)
     x = 4 * (chan.lanes["xi"] + 1j * chan.lanes["xq"])
     y = 4 * (chan.lanes["yi"] + 1j * chan.lanes["yq"])
     stim.set_stream(x.reshape(-1), y.reshape(-1))
@@ -344,12 +353,28 @@ def check_eb_invariants(dut, stim, rec, armed_from=None):
 
 # TIMING PERFORMANCE AGAINST THE CHANNEL'S TRUE PHASE
 
+def centre_parity(stim, rec, valid):
+    """EB position (0 or 1) of the symbol centres: 0, or in the determinant form the one nearer the
+    channel's symbol times over the second half of the run, where the loop has settled.
+    """
+    if not stim.either_parity or len(valid) < 2:
+        return 0
+    index = np.arange(len(stim.tau))
+    late = rec.eb_position[valid[len(valid) // 2:]]
+    spread = []
+    for parity in (0, 1):
+        tau = np.interp(late[:, parity::2], index, stim.tau)
+        spread.append(np.mean((tau - np.round(tau)) ** 2))
+    return int(np.argmin(spread))
+
+
 def timing_report(stim, rec, start_cycle=0):
     """Lock time, RMS timing error after lock and symbol continuity of the EB output."""
     p = stim.p
     index = np.arange(len(stim.tau))
     valid = np.flatnonzero(rec.eb_valid & ~np.isnan(rec.eb_position[:, 0]))
-    centres = rec.eb_position[valid][:, 0::2]
+    parity = centre_parity(stim, rec, valid)
+    centres = rec.eb_position[valid][:, parity::2]
     tau = np.interp(centres, index, stim.tau)
     error = tau - np.round(tau)
 
@@ -358,7 +383,7 @@ def timing_report(stim, rec, start_cycle=0):
     power = np.convolve(np.mean(error ** 2, axis=1), np.ones(window) / window, mode="valid")
     above = np.flatnonzero(np.sqrt(power) >= LOCK_RMS_UI)
     lock_block = 0 if above.size == 0 else above[-1] + window
-    result = {"blocks": len(valid), "lock_block": lock_block}
+    result = {"blocks": len(valid), "lock_block": lock_block, "parity": parity}
     if lock_block >= len(valid) - 8:
         result["locked"] = False
         return result
@@ -373,12 +398,15 @@ def timing_report(stim, rec, start_cycle=0):
     result["lost_or_repeated"] = int(np.count_nonzero(steps != 1))
 
     # the decisions agree with what was sent at those symbol indices
+    if stim.mixed:
+        result["decisions_agree"] = None
+        return result
     data = rec.eb_data[valid][lock_block:]
     agree = []
     for pol in range(2):
         sent = stim.symbols[pol, symbol]
-        re = data[:, 2 * pol, 0::2].reshape(-1)
-        im = data[:, 2 * pol + 1, 0::2].reshape(-1)
+        re = data[:, 2 * pol, parity::2].reshape(-1)
+        im = data[:, 2 * pol + 1, parity::2].reshape(-1)
         agree.append(np.mean((np.sign(re) == np.sign(sent.real)) & (np.sign(im) == np.sign(sent.imag))))
     result["decisions_agree"] = float(min(agree))
     return result
@@ -389,12 +417,14 @@ def check_timing(dut, stim, rec, label, start_cycle=0):
     if not report["locked"]:
         dut._log.error("%s: no lock in %d EB blocks", label, report["blocks"])
         raise AssertionError(f"{label}: timing error never settled below {LOCK_RMS_UI} UI")
+    agree = report["decisions_agree"]
     dut._log.info("%s: lock after %.0f symbols, RMS %.4f UI (mean %+.4f) over %d symbols, "
-                  "%d lost or repeated, decisions agree %.3f", label, report["lock_symbols"],
-                  report["rms_ui"], report["mean_ui"], report["symbols_after_lock"],
-                  report["lost_or_repeated"], report["decisions_agree"])
+                  "%d lost or repeated, centres on %s EB positions, decisions agree %s", label,
+                  report["lock_symbols"], report["rms_ui"], report["mean_ui"], report["symbols_after_lock"],
+                  report["lost_or_repeated"], "odd" if report["parity"] else "even",
+                  "(mixed channel)" if agree is None else f"{agree:.3f}")
     assert report["lost_or_repeated"] == 0, f"{label}: symbol sequence broken after lock"
-    assert report["decisions_agree"] > 0.95, f"{label}: EB centres do not carry the sent symbols"
+    assert agree is None or agree > 0.95, f"{label}: EB centres do not carry the sent symbols"
     assert report["lock_symbols"] <= LOCK_TARGET_SYMBOLS, f"{label}: lock took too long"
     assert report["rms_ui"] <= RMS_TARGET_UI, f"{label}: RMS timing error {report['rms_ui']:.4f} UI"
     return report
@@ -494,9 +524,11 @@ async def test_loop_bittrue(dut):
     assert pulses.size == 2, "expected one preload per acquisition with acq_en high"
 
 
-async def closed_loop(dut, ppm, seed, cycles, restart_at=None, tjit_amp=0.0, tjit_freq=0.0):
+async def closed_loop(dut, ppm, seed, cycles, restart_at=None, tjit_amp=0.0, tjit_freq=0.0, form="trace", dgd=0.0,
+                      psp=None):
     p = build_p(dut)
-    stim = channel_stimulus(p, cycles, ppm, seed, tjit_amp=tjit_amp, tjit_freq=tjit_freq)
+    cfg = TloopConfig.recommended(p, form)
+    stim = channel_stimulus(p, cycles, ppm, seed, tjit_amp=tjit_amp, tjit_freq=tjit_freq, cfg=cfg, dgd=dgd, psp=psp)
     if restart_at is not None:
         stim.restart[restart_at] = True
     await reset(dut)

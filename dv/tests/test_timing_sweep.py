@@ -1,7 +1,7 @@
 import cocotb
 
 from test_timing import closed_loop, check_timing
-from timing_targets import PPM_POINTS, build_p, grid_tests
+from timing_targets import PPM_POINTS, build_p, grid_tests, sweep_channel
 
 SYMBOLS = 200000
 SEEDS = 5
@@ -17,25 +17,26 @@ async def sweep_point(dut, ppm, seed, jitter_ui, jitter_rate):
     check_timing(dut, stim, rec, f"{ppm} ppm, jitter {jitter_ui:+.2f} UI at {jitter_rate:g}/T")
 
 
-@cocotb.test()
-async def test_sweep_100ppm(dut):
-    await sweep_point(dut, 100, 101, JITTER_UI, JITTER_RATE)
+DGD, FORM = sweep_channel()
 
+# The four fixed points run on the release channel only
+if not DGD and FORM == "trace":
+    @cocotb.test()
+    async def test_sweep_100ppm(dut):
+        await sweep_point(dut, 100, 101, JITTER_UI, JITTER_RATE)
 
-@cocotb.test()
-async def test_sweep_300ppm(dut):
-    await sweep_point(dut, 300, 301, -JITTER_UI, JITTER_RATE)
+    @cocotb.test()
+    async def test_sweep_300ppm(dut):
+        await sweep_point(dut, 300, 301, -JITTER_UI, JITTER_RATE)
 
+    @cocotb.test()
+    async def test_sweep_500ppm(dut):
+        await sweep_point(dut, 500, 501, JITTER_UI, JITTER_RATE)
 
-@cocotb.test()
-async def test_sweep_500ppm(dut):
-    await sweep_point(dut, 500, 501, JITTER_UI, JITTER_RATE)
-
-
-@cocotb.test()
-async def test_sweep_300ppm_fast_jitter(dut):
-    await sweep_point(dut, 300, 302, JITTER_UI, FAST_JITTER_RATE)
+    @cocotb.test()
+    async def test_sweep_300ppm_fast_jitter(dut):
+        await sweep_point(dut, 300, 302, JITTER_UI, FAST_JITTER_RATE)
 
 
 # TARGET GRID
-globals().update(grid_tests(PPM_POINTS, SEEDS, SYMBOLS))
+globals().update(grid_tests(PPM_POINTS, SEEDS, SYMBOLS, FORM, DGD))
