@@ -37,6 +37,7 @@ class Setting:
     rde: int = 64
     foe_win_log2: int = 4
     foe_avg_shift: int = 3
+    ted_form: str = "trace"  # timing detector, "trace" or "det"
 
 
 def qam16_setting(s):
@@ -147,6 +148,7 @@ def unit_fields(s, mod):
     fields = bring_up_fields(s.p, mod, s.spacing)
     fields["eq"].update(cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy, rde_updates=s.rde)
     fields["foe"].update(win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift)
+    fields["tl"]["ted_det"] = int(s.ted_form == "det")
     return fields
 
 
@@ -313,7 +315,7 @@ def bit_true_snr(s):
 def float_config(s):
     return float_chain.FloatConfig(p=s.p, mod=s.mod, spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm, cd_rolloff=ROLLOFF,
                                    cma_x=s.cma_x, cma_xy=s.cma_xy, rde=s.rde,
-                                   foe_win=1 << s.foe_win_log2, foe_avg=2.0 ** -s.foe_avg_shift,
+                                   foe_win=1 << s.foe_win_log2, foe_avg=2.0 ** -s.foe_avg_shift, ted_form=s.ted_form,
                                    skip_blocks=s.acq_blocks + s.settle - float_chain.FloatConfig.tl_settle)
 
 
@@ -384,6 +386,8 @@ def main():
     parser.add_argument("--mod", default="qpsk")
     parser.add_argument("--p", type=int, default=32)
     parser.add_argument("--blocks", type=int, default=4000)
+    parser.add_argument("--dgd", type=float, help="DGD in symbols (default: the setting's quarter symbol)")
+    parser.add_argument("--form", choices=("trace", "det"), default="trace", help="timing detector form")
     parser.add_argument("--seeds", type=int, default=2)
     parser.add_argument("--snr", type=float, nargs="+", required=True)
     parser.add_argument("--twin-snr", type=float, nargs="+", help="SNR points of the float twin, if not --snr")
@@ -393,7 +397,9 @@ def main():
     parser.add_argument("--acquire", type=float, metavar="TARGET",
                         help="acquisition from reset at each SNR alone; fail unless every seed acquires at TARGET")
     args = parser.parse_args()
-    s = Setting(p=args.p, mod=args.mod, blocks=args.blocks)
+    s = Setting(p=args.p, mod=args.mod, blocks=args.blocks, ted_form=args.form)
+    if args.dgd is not None:
+        s = replace(s, dgd=args.dgd)
     if args.mod != "qpsk":
         s = qam16_setting(s)
     seeds = range(1, args.seeds + 1)
