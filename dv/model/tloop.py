@@ -283,9 +283,10 @@ class TloopConfig:
     @staticmethod
     def recommended(p, form="trace"):
         det = int(form == "det")
+        lock_on, lock_off = (24576, 28672) if det else (31457, 32113)
         if p == 32:
-            return TloopConfig(1, 7, 8, 7, 7, 31457, 32113, 0, 10, 128, ted_det=det)
-        return TloopConfig(1, 6, 11, 10, 5, 31457, 32113, 0, 10, 128, ted_det=det)
+            return TloopConfig(1, 7, 8, 7, 7, lock_on, lock_off, 0, 10, 128, ted_det=det)
+        return TloopConfig(1, 6, 11, 10, 5, lock_on, lock_off, 0, 10, 128, ted_det=det)
 
 
 class Tloop:

@@ -62,6 +62,7 @@ def channel_config(s):
 
 # REGISTER BLOCK OUTPUTS
 MOD_QPSK, MOD_16QAM = 0, 1
+DET_LOCK_ON, DET_LOCK_OFF = 24576, 28672  # lock thresholds that go with the determinant form
 
 # The 16QAM detector reads a residual near a quarter turn per block at a fraction of its size, so the
 # small build's 16QAM bring-up lowers the reopen threshold. It also halves the aid gain, because at the SNR
@@ -148,7 +149,8 @@ def unit_fields(s, mod):
     fields = bring_up_fields(s.p, mod, s.spacing)
     fields["eq"].update(cma_x_updates=s.cma_x, cma_xy_updates=s.cma_xy, rde_updates=s.rde)
     fields["foe"].update(win_log2=s.foe_win_log2, avg_shift=s.foe_avg_shift)
-    fields["tl"]["ted_det"] = int(s.ted_form == "det")
+    if s.ted_form == "det":
+        fields["tl"].update(ted_det=1, lock_on=DET_LOCK_ON, lock_off=DET_LOCK_OFF)
     return fields
 
 

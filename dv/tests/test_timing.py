@@ -40,6 +40,9 @@ class Stimulus:
         self.restart = np.zeros(cycles, dtype=bool)
         self.centroid = np.zeros(cycles, dtype=np.int64)
         self.centroid_valid = np.zeros(cycles, dtype=bool)
+        self.centroid_y = np.zeros(cycles, dtype=np.int64)
+        self.centroid_joint = np.zeros(cycles, dtype=bool)
+        self.reset = np.zeros(cycles, dtype=bool)  # rst_ni low in the cycle
         self.cfg = [cfg or TloopConfig.recommended(p)] * cycles
         self.tau = None  # channel symbol time of every input sample
         self.symbols = None
@@ -136,8 +139,8 @@ async def drive(dut, stim):
     raw = []
     for c in range(cycles):
         await FallingEdge(dut.clk_i)
-        if c == 0:
-            dut.rst_ni.value = 1
+        if c == 0 or stim.reset[c] != stim.reset[c - 1]:
+            dut.rst_ni.value = int(not stim.reset[c])
         dut.x_i.value = pack_cplx(stim.x[c].real, stim.x[c].imag, SMP_W)
         dut.y_i.value = pack_cplx(stim.y[c].real, stim.y[c].imag, SMP_W)
         dut.side_i.value = (int(stim.valid[c]) << 1) | int(stim.epoch[c])
@@ -187,7 +190,8 @@ def model_group(stim):
     for c in range(stim.cycles):
         force = (stim.delta[c], stim.load[c], stim.phase[c]) if stim.force[c] else None
         out, block, eb = group.step(stim.bus(c), stim.valid[c], stim.epoch[c], stim.restart[c],
-                                    stim.cfg[c], force, int(stim.centroid[c]), bool(stim.centroid_valid[c]))
+                                    stim.cfg[c], force, int(stim.centroid[c]), bool(stim.centroid_valid[c]),
+                                    int(stim.centroid_y[c]), bool(stim.centroid_joint[c]))
         rec.delta[c], rec.load[c], rec.phase[c] = out["delta"], out["load"], out["phase"] or 0
         rec.freq[c], rec.acq_done[c], rec.lock[c] = out["freq"], out["acq_done"], out["lock"]
         rec.metric[c], rec.acq_restart[c] = out["lock_metric"], out["acq_restart"]
@@ -308,7 +312,8 @@ def check_tloop(dut, stim, rec):
         done_model.append(out["acq_done"])
         tloop.step(stim.x[c], stim.y[c], stim.valid[c], stim.epoch[c], eb_complex(rec.eb_data[c], 0),
                    eb_complex(rec.eb_data[c], 1), rec.eb_valid[c], rec.eb_epoch[c], rec.parity[c],
-                   stim.restart[c], stim.cfg[c], int(stim.centroid[c]), bool(stim.centroid_valid[c]))
+                   stim.restart[c], stim.cfg[c], int(stim.centroid[c]), bool(stim.centroid_valid[c]),
+                   int(stim.centroid_y[c]), bool(stim.centroid_joint[c]))
     for line in bad[:6]:
         dut._log.error("tloop: %s", line)
     if bad:
