@@ -210,8 +210,15 @@ def estimator_shift(p):
     return 1 if p == 32 else 3
 
 
+def estimator_lag(p):
+    """L, the distance in blocks between the tone matrices of the rate estimate."""
+    return 8 if p == 32 else 4
+
+
 def spectral_line_det(x, y, last, p):
-    """Z of one CD block in the determinant form, and the new history; `last` as for spectral_line()."""
+    """Z and the matrix entries c[0..3] of one CD block in the determinant form, and the new history;
+    `last` as for spectral_line().
+    """
     ee = estimator_shift(p)
     ux, uy = quarter(x), quarter(y)
     (xr, xi), (yr, yi) = parts(np.concatenate([[last[0]], ux])), parts(np.concatenate([[last[1]], uy]))
@@ -228,21 +235,31 @@ def spectral_line_det(x, y, last, p):
     k_re = int(np.sum(sign * (xr[k] * yr[prev] + xi[k] * yi[prev] + yr[k] * xr[prev] + yi[k] * xi[prev])))
     k_im = int(np.sum(sign * (xi[k] * yr[prev] - xr[k] * yi[prev] + yr[k] * xi[prev] - yi[k] * xr[prev])))
 
-    re_det, im_det = determinant(sat16(txx >> ee), sat16(tyy >> ee), sat16(txy_re >> ee), sat16(txy_im >> ee),
-                                 sat16(ixx >> ee), sat16(iyy >> ee), sat16(k_re >> (ee + 1)),
-                                 sat16(k_im >> (ee + 1)))
+    qxx, qyy, qr, qi = sat16(txx >> ee), sat16(tyy >> ee), sat16(txy_re >> ee), sat16(txy_im >> ee)
+    gxx, gyy, gr, gi = sat16(ixx >> ee), sat16(iyy >> ee), sat16(k_re >> (ee + 1)), sat16(k_im >> (ee + 1))
+    re_det, im_det = determinant(qxx, qyy, qr, qi, gxx, gyy, gr, gi)
     z = (int(sat(re_det >> 13, 18)), int(sat(im_det >> 13, 18)))
-    return z, (ux[-1], uy[-1])
+    entries = ((qxx, gxx), (qyy, gyy), (qr - gi, qi + gr), (qr + gi, gr - qi))
+    return (z, entries), (ux[-1], uy[-1])
+
+
+def inner_product(c, old):
+    """(fr, fi) of the tone matrices of two blocks, the newer one first."""
+    fr = sum(a[0] * b[0] + a[1] * b[1] for a, b in zip(c, old))
+    fi = sum(a[1] * b[0] - a[0] * b[1] for a, b in zip(c, old))
+    return fr, fi
 
 
 def solve_det(acc, z_last, p):
-    """Preload of the determinant form: Z turns twice as fast, and no parity term."""
+    """Preload of the determinant form: acc turns by L blocks of the timing rate, Z at twice the rate, and no
+    parity term."""
     _, d_ext, _ = latencies(p, det=True)
+    lag = estimator_lag(p)
     rot = to_signed(cordic_angle(*acc), ANGLE_W)
     ph = cordic_angle(*z_last)
-    k = round((1 << 18) / p)
+    k = round((1 << 20) / (lag * p))
     d0 = min(max((-rot * k + (1 << 15)) >> 16, 0), DELTA_MAX)
-    phl = (ph + (((2 * d_ext - 1) * rot) >> 2)) % (1 << ANGLE_W)
+    phl = (ph + (((2 * d_ext - 1) * rot) >> clog2(lag))) % (1 << ANGLE_W)
     return d0, ((-phl) % (1 << ANGLE_W)) * 16
 
 
@@ -449,6 +466,8 @@ class Tloop:
             det = self.det_form()
             line = spectral_line_det if det else spectral_line
             z, self.last_u = line(cd_x, cd_y, self.last_u, self.p)
+            if det:
+                z, entries = z
             if self.mode == START:
                 self.mode = ACQ if acq.acq_en else TRACK
                 self.track_from = c + 1
@@ -456,12 +475,18 @@ class Tloop:
             n = self.count
             if self.mode == ACQ:
                 last = 17 + (1 << acq.acq_log2)
+                lag = estimator_lag(self.p) if det else 2
                 if n >= DISCARD:
-                    self.lag.append(z)
-                if n >= DISCARD + 2:
-                    old = self.lag[-3]
-                    self.acc[0] += (z[0] * old[0] + z[1] * old[1]) >> 16
-                    self.acc[1] += (z[1] * old[0] - z[0] * old[1]) >> 16
+                    self.lag.append(entries if det else z)
+                if n >= DISCARD + lag:
+                    old = self.lag[-lag - 1]
+                    if det:
+                        fr, fi = inner_product(entries, old)
+                        self.acc[0] += fr >> 16
+                        self.acc[1] += fi >> 16
+                    else:
+                        self.acc[0] += (z[0] * old[0] + z[1] * old[1]) >> 16
+                        self.acc[1] += (z[1] * old[0] - z[0] * old[1]) >> 16
                 if n == last:
                     self.z_last = z
                     self.mode = SOLVE
