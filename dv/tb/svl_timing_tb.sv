@@ -21,6 +21,8 @@ module svl_timing_tb
     // equalizer tap centroid
     input  logic     [          15:0] centroid_i,
     input  logic                      centroid_valid_i,
+    input  logic     [          15:0] centroid_y_i,
+    input  logic                      centroid_joint_i,
     // interpolator
     output smp_t     [        EP-1:0] ip_x_o,
     output smp_t     [        EP-1:0] ip_y_o,
@@ -100,8 +102,8 @@ module svl_timing_tb
       .eb_parity_i     (eb_parity_o),
       .centroid_i      (centroid_i),
       .centroid_valid_i(centroid_valid_i),
-      .centroid_y_i    ('0),
-      .centroid_joint_i(1'b0),
+      .centroid_y_i    (centroid_y_i),
+      .centroid_joint_i(centroid_joint_i),
       .nco_delta_o     (tl_delta_o),
       .nco_load_o      (tl_load_o),
       .nco_phase_o     (tl_phase_o),

@@ -86,7 +86,7 @@ async def reset(dut):
     cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, period_high=PERIOD_PS // 2, unit="ps").start())
     dut.rst_ni.value = 0
     for name in ("restart_i", "cfg_i", "x_i", "y_i", "side_i", "nco_force_i", "nco_delta_i",
-                 "nco_load_i", "nco_phase_i", "centroid_i", "centroid_valid_i"):
+                 "nco_load_i", "nco_phase_i", "centroid_i", "centroid_valid_i", "centroid_y_i", "centroid_joint_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk_i)
@@ -151,6 +151,8 @@ async def drive(dut, stim):
         dut.restart_i.value = int(stim.restart[c])
         dut.centroid_i.value = int(stim.centroid[c]) & 0xFFFF
         dut.centroid_valid_i.value = int(stim.centroid_valid[c])
+        dut.centroid_y_i.value = int(stim.centroid_y[c]) & 0xFFFF
+        dut.centroid_joint_i.value = int(stim.centroid_joint[c])
         dut.cfg_i.value = stim.cfg[c].pack()
         await ReadOnly()
         ip_side = int(dut.ip_side_o.value)
