@@ -168,7 +168,7 @@ def detector_det(block_x, block_y, history, p):
     es = entry_shift(p)
     j = np.arange(p)
     m, a, b = 2 * j + 1, 2 * j, 2 * j + 2
-    gardner_sum, full, quarters = [], [], []
+    gardner_sum, quarters = [], []
     for pol, block in enumerate((block_x, block_y)):
         stream = np.concatenate([history[pol], block])
         re, im = parts(stream)
