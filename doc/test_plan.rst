@@ -795,6 +795,36 @@ outcome against the transmitted data or the channel's true timing.
        cycle of a pulse and a commit that lowers ``T`` below the count: each
        pulse must follow exactly ``T`` counted blocks, and the lowered ``T``
        times out on the next block.
+   * - ``sim-tloop_det``, ``sim-tloop_det96``
+     - The determinant form against the model in every cycle (NCO controls,
+       ``stat_o.freq``, lock, lock metric and ``acq_restart``), started from a
+       random state. A preload moved by half a symbol at zero DGD must lock at
+       the other EB parity with no sample lost or repeated. ``rst_ni`` held
+       low for 20 cycles with the streams running, and for 3 cycles after lock,
+       in each form: every output at its reset value while it is low, the
+       first cycle after the release carrying valid blocks on both streams,
+       and the run from the release equal to fresh models and meeting the
+       timing checks (the determinant form at DGD 0.5 with the states at 45
+       degrees). A change to the determinant form and back by commit, each
+       after lock: one ``acq_restart`` pulse in the cycle after the first CD
+       block of each new epoch, then lock and the timing checks in the new
+       form. Centroid pulses with ``centroid_joint_i`` low and then high: no
+       bias before it rises, the rounded X/Y mean after it.
+   * - ``sim-tloop_scurve``, ``sim-tloop_scurve96`` (long)
+     - S-curves of both forms at DGD 0, 0.25, 0.5 and 7.5 symbols, the
+       principal states on X and Y and at 45 degrees, with the NCO forced
+       through 16 offsets a symbol on a repeated stretch of a noise-free
+       channel, the RTL equal to the model in every cycle. The model's
+       detector outputs on the recorded EB blocks are compared with the float
+       twin's on the same blocks. The determinant form must have a restoring
+       zero within 0.03 symbol of zero at every DGD, within 0.03 symbol of the
+       twin's, and at DGD 0.5 at least half its zero-DGD slope. The trace form
+       must fall below 0.15 of its zero-DGD slope at DGD 0.5.
+   * - ``sim-timing_dgd``, ``sim-timing_dgd96``
+     - The timing targets at DGD 0.5 on one seed of 40,000 symbols: the
+       determinant form at 500 ppm and 100 kHz (states on X and Y), 100 ppm and
+       1 MHz (45 degrees) and 300 ppm and 3 MHz (random states), and the trace
+       form at 300 ppm and 100 kHz (45 degrees) for comparison.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one

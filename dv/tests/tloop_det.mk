@@ -1,7 +1,8 @@
 # Determinant form of the timing detector: parity, reset, form change and centroid (tloop_det), S-curves
 # against the model and the float twin (tloop_scurve), and the timing targets at half a symbol of DGD on 40,000
-# symbols a point (timing_dgd).
-TESTS += tloop_det tloop_det96 tloop_scurve timing_dgd timing_dgd96
+# symbols a point (timing_dgd). The large build runs the targets in CI and the rest by name.
+TESTS += tloop_det tloop_scurve timing_dgd timing_dgd96
+LONG_TESTS += tloop_det96 tloop_scurve96
 tloop_det_TOP := svl_timing_tb
 tloop_det_MODULE := test_tloop_det
 tloop_det_PARAMS := P=32
@@ -25,8 +26,6 @@ timing_dgd96_MODULE := test_timing_dgd
 timing_dgd96_PARAMS := P=96
 timing_dgd96_FILELIST := dv/tb/sources.f
 
-# The large build's S-curves, outside CI
-LONG_TESTS += tloop_scurve96
 tloop_scurve96_TOP := svl_timing_tb
 tloop_scurve96_MODULE := test_tloop_scurve
 tloop_scurve96_PARAMS := P=96
