@@ -821,10 +821,13 @@ outcome against the transmitted data or the channel's true timing.
        twin's, and at DGD 0.5 at least half its zero-DGD slope. The trace form
        must fall below 0.15 of its zero-DGD slope at DGD 0.5.
    * - ``sim-timing_dgd``, ``sim-timing_dgd96``
-     - The timing targets at DGD 0.5 on one seed of 40,000 symbols: the
-       determinant form at 500 ppm and 100 kHz (states on X and Y), 100 ppm and
-       1 MHz (45 degrees) and 300 ppm and 3 MHz (random states), and the trace
-       form at 300 ppm and 100 kHz (45 degrees) for comparison.
+     - The timing targets at DGD 0.5 on one seed of 40,000 symbols in the
+       determinant form: 500 ppm and 100 kHz (states on X and Y), 100 ppm and
+       1 MHz (45 degrees) and 300 ppm and 3 MHz (random states).
+   * - ``sim-timing_dgd_trace``, ``sim-timing_dgd_trace96`` (long)
+     - The trace form on the same kind of channel (300 ppm, 100 kHz, states
+       at 45 degrees), bit for bit against the model, with its lock, lock
+       metric and timing figures logged before the targets are checked.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - Slips of +1 and -1 quadrant on each input with S = 80 (not a multiple
        of P): wrong decisions exactly from each slip to its first pilot, one
