@@ -849,6 +849,114 @@ CI runs one seed of 40,000 symbols at 500 ppm and 100 kHz, at 100 ppm and
      - 11,229
      - 0.0111 UI
 
+Half a symbol of DGD
+~~~~~~~~~~~~~~~~~~~~
+
+At a DGD of half a symbol the two principal states cancel in the Gardner sum,
+so the timing targets are measured there in both detector forms. The stimulus
+is that of the sweeps above with the DGD split evenly between the states, so
+the channel's true timing phase is the mean of the two states. The seeds turn
+the principal states from 45 degrees to random states and to X and Y. In the
+determinant form the symbol centres may sit on either EB parity, and the error
+is measured at the parity that the loop settled on. The loop runs at the reset
+gains with the determinant form's lock thresholds (``lock_on`` 24576,
+``lock_off`` 28672).
+
+S-curves come from ``make sim-tloop_scurve`` (small build, in CI) and
+``make sim-tloop_scurve96`` (large build). The NCO is forced through 16
+offsets a symbol on a noise-free channel, and the RTL matches the model in
+every cycle. The slope is that of a fit of three harmonics of the symbol rate
+to the whole curve, given relative to the same form's slope at zero DGD. The
+float twin gives the same figures within 0.03.
+
+.. list-table:: Detector slope relative to zero DGD, bit-true model on the RTL's EB blocks
+   :header-rows: 1
+
+   * - DGD (symbols)
+     - states
+     - trace, small
+     - determinant, small
+     - trace, large
+     - determinant, large
+   * - 0.25
+     - X and Y
+     - 0.69
+     - 0.95
+     - 0.70
+     - 0.78
+   * - 0.25
+     - 45 degrees
+     - 0.68
+     - 0.94
+     - 0.72
+     - 1.01
+   * - 0.5
+     - X and Y
+     - -0.01
+     - 1.03
+     - 0.14
+     - 1.07
+   * - 0.5
+     - 45 degrees
+     - 0.02
+     - 1.03
+     - 0.02
+     - 1.07
+   * - 7.5
+     - X and Y
+     - 0.01
+     - 0.95
+     - 0.01
+     - 0.90
+   * - 7.5
+     - 45 degrees
+     - 0.00
+     - 1.06
+     - 0.02
+     - 0.98
+
+The determinant form's zero lies within 0.005 symbol of the states' mean
+timing in every case. At zero DGD its slope is 0.71 (small) and 0.61 (large)
+of the trace form's on this fit, which weighs the whole curve. The
+specification's 0.82 and 0.70 are the slope at lock.
+
+CI runs one seed of 40,000 symbols at three points in each build
+(``make sim-timing_dgd``, ``make sim-timing_dgd96``):
+
+.. list-table:: Determinant form at DGD 0.5, one seed of 40,000 symbols
+   :header-rows: 1
+
+   * - point
+     - states
+     - small build lock (symbols)
+     - small build RMS error
+     - large build lock (symbols)
+     - large build RMS error
+   * - 500 ppm, 100 kHz
+     - X and Y
+     - 6,238
+     - 0.0099 UI
+     - 11,323
+     - 0.0048 UI
+   * - 100 ppm, 1 MHz
+     - 45 degrees
+     - 7,744
+     - 0.0169 UI
+     - 11,615
+     - 0.0207 UI (miss)
+   * - 300 ppm, 3 MHz
+     - random
+     - 8,447
+     - 0.0135 UI
+     - 33,597 (miss)
+     - 0.0125 UI
+
+No sample was lost or repeated after lock. The trace form on the same kind
+of channel (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``,
+300 ppm, 100 kHz, states at 45 degrees) never locks in either build. Its lock
+metric stays between 32,437 and 65,535 (0.49 to 1.0) after the preload, and
+the timing error never settles.
+
 Latency
 -------
 

@@ -207,3 +207,45 @@ async def test_scurve(dut):
             f"trace form at DGD 0.5, {angle:g} degrees: slope {rel[0]:.3f} of its zero-DGD slope (float {rel[2]:.3f})"
         assert rel[1] > 0.5 and rel[3] > 0.5, \
             f"determinant form at DGD 0.5, {angle:g} degrees: slope {rel[1]:.3f} of its zero-DGD slope"
+
+
+# CHANNEL
+def state_snr(dgd, psp, seed):
+    """SNR in dB of the symbol centres of each transmitted polarization, rebuilt from the lanes by undoing the
+    principal states' delays, against the sent symbols."""
+    p = 32
+    cfg = ChannelConfig(p=p, spacing=None, ppm=0.0, snr_db=None, dgd=dgd, psp=psp)
+    chan = channel_run(cfg, 200, seed)
+    received = np.stack([chan.lanes["xi"].ravel() + 1j * chan.lanes["xq"].ravel(),
+                         chan.lanes["yi"].ravel() + 1j * chan.lanes["yq"].ravel()])
+    freq = np.fft.fftfreq(received.shape[1], d=0.5)
+    states = np.stack([np.fft.ifft(np.fft.fft(received[k]) * np.exp(-1j * np.pi * freq * sign * dgd))
+                       for k, sign in ((0, -1), (1, 1))])
+    unitary = principal_states(0.0) if psp is None else np.asarray(psp)
+    sent_frame = np.linalg.inv(unitary) @ states
+    centre = np.flatnonzero(np.abs(chan.tau - np.round(chan.tau)) < 1e-9)
+    centre = centre[(centre > 800) & (centre < received.shape[1] - 800)]
+    snr = []
+    for pol in range(2):
+        sent = chan.sym[pol, np.round(chan.tau[centre]).astype(np.int64)]
+        got = sent_frame[pol, centre]
+        gain = np.vdot(sent, got) / np.vdot(sent, sent)
+        snr.append(10 * np.log10(1 / np.mean(np.abs(got / gain - sent) ** 2)))
+    return snr
+
+
+@cocotb.test()
+async def test_channel_dgd_reach(dut):
+    """The channel model's DGD up to 10 symbols, states on X and Y, at 45 degrees and at a fixed random state:
+    undoing each state's half of the DGD gives the symbols back as well as at zero DGD, so the true timing phase
+    is the mean of the two states."""
+    rng = np.random.default_rng(9200)
+    a, b = rng.normal(size=2) + 1j * rng.normal(size=2)
+    norm = np.sqrt(abs(a) ** 2 + abs(b) ** 2)
+    random_state = np.array([[a, -np.conj(b)], [b, np.conj(a)]]) / norm
+    reference = min(state_snr(0.0, None, 9200))
+    for dgd in (0.5, 7.5, 10.0):
+        for name, psp in (("X and Y", None), ("45 degrees", principal_states(45.0)), ("random", random_state)):
+            worst = min(state_snr(dgd, psp, 9200))
+            dut._log.info("DGD %g, states %s: %.2f dB against %.2f dB at zero DGD", dgd, name, worst, reference)
+            assert worst > reference - 0.2, f"DGD {dgd}, states {name}: {worst:.2f} dB, {reference:.2f} dB without"
