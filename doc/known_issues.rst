@@ -87,6 +87,30 @@ Failing tests
   against 14.8 dB), where ``make float-chain`` gives at most 0.42 dB at
   P = 32 and 0.001/T.
 
+- ``test_tloop_det.test_reset_alone_det`` (``make sim-tloop_det``, P = 32).
+  From the release of a reset held with the streams running, the determinant
+  form at DGD 0.5 with the states at 45 degrees (300 ppm, 12 dB, seed 9302)
+  locks after 10,591 symbols with an RMS error of 0.0208 UI against the 2% UI
+  target. The RTL equals the model in every cycle. One step stronger or
+  weaker gains were no better on four seeds, so the reset gains stay.
+- Determinant form in the large build. ``make sim-timing_dgd96`` misses at
+  100 ppm and 1 MHz with the states at 45 degrees (RMS 0.0207 UI, mean
+  +0.012 UI) and at 300 ppm and 3 MHz with random states (lock after 33,597
+  symbols). ``make sim-tloop_det96`` (long) locks after 27,262 symbols from a
+  preload half a symbol off and after 24,582 symbols after a change of form
+  by commit, against 20,000. The detector's zero lies within 0.005 symbol of
+  the states' mean timing (``make sim-tloop_scurve96``), so the misses come
+  from the loop and its preload at the reset gains, not from the detector.
+- ``test_tloop_det.test_reset_mid_traffic_trace`` at P = 96
+  (``make sim-tloop_det96``, long). After a reset of 3 cycles in mid-traffic
+  the trace form locks again with an RMS error of 0.0210 UI (mean -0.018 UI),
+  the large build's thin margin at the reset gains described above.
+- ``test_timing_dgd_trace.test_dgd_trace_300ppm_100khz``
+  (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``, long).
+  The trace form at DGD 0.5 never locks in either build, as expected of the
+  release detector there: the two principal states cancel in the Gardner sum
+  and in the spectral line, and the lock metric stays between 0.49 and 1.0.
+
 Targets and conflicts
 ---------------------
 

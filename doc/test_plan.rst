@@ -819,7 +819,11 @@ outcome against the transmitted data or the channel's true timing.
        twin's on the same blocks. The determinant form must have a restoring
        zero within 0.03 symbol of zero at every DGD, within 0.03 symbol of the
        twin's, and at DGD 0.5 at least half its zero-DGD slope. The trace form
-       must fall below 0.15 of its zero-DGD slope at DGD 0.5.
+       must fall below 0.15 of its zero-DGD slope at DGD 0.5. The same test
+       checks the channel model up to a DGD of 10 symbols, with the states on
+       X and Y, at 45 degrees and at a random state: undoing each state's half
+       of the DGD must give the sent symbols back within 0.2 dB of the SNR at
+       zero DGD.
    * - ``sim-timing_dgd``, ``sim-timing_dgd96``
      - The timing targets at DGD 0.5 on one seed of 40,000 symbols in the
        determinant form: 500 ppm and 100 kHz (states on X and Y), 100 ppm and
