@@ -469,6 +469,44 @@ run in both builds, the large one as ``NAME96``.
        a signal that appears locks for good. A lost lock re-arms the count.
        Invalid CD cycles, a held restart, a restart in the cycle of a pulse
        and a commit that lowers ``T`` below the count.
+   * - ``sim-tloop_det``, ``sim-tloop_det96`` (long)
+     - ``test_tloop_det``
+     - The determinant form against the model in every cycle (NCO controls,
+       ``stat_o.freq``, lock, lock metric and ``acq_restart``), started from a
+       random state. A preload moved by half a symbol at zero DGD must lock at
+       the other EB parity with no sample lost or repeated. ``rst_ni`` held
+       low for 20 cycles with the streams running, and for 3 cycles after lock,
+       in each form: every output at its reset value while it is low, the
+       first cycle after the release carrying valid blocks on both streams,
+       and the run from the release equal to fresh models and meeting the
+       timing checks (the determinant form at DGD 0.5 with the states at 45
+       degrees). A change to the determinant form and back by commit, each
+       after lock: one ``acq_restart`` pulse in the cycle after the first CD
+       block of each new epoch, then lock and the timing checks in the new
+       form. Centroid pulses with ``centroid_joint_i`` low and then high: no
+       bias before it rises, the rounded X/Y mean after it.
+   * - ``sim-tloop_scurve``, ``sim-tloop_scurve96`` (long)
+     - ``test_tloop_scurve``
+     - S-curves of both forms at DGD 0, 0.25, 0.5 and 7.5 symbols, the
+       principal states on X and Y and at 45 degrees, with the NCO forced
+       through 16 offsets a symbol on a repeated stretch of a noise-free
+       channel, the RTL equal to the model in every cycle and the model's
+       detector equal to the float twin's zero within 0.03 symbol. The
+       determinant form has a restoring zero within 0.03 symbol at every DGD
+       and at DGD 0.5 at least half its zero-DGD slope. The trace form falls
+       below 0.15 of its zero-DGD slope at DGD 0.5. The channel model up to a
+       DGD of 10 symbols: undoing each state's half of the DGD gives the sent
+       symbols back within 0.2 dB of the SNR at zero DGD.
+   * - ``sim-timing_dgd``, ``sim-timing_dgd96``
+     - ``test_timing_dgd``
+     - The timing targets at DGD 0.5 on one seed of 40,000 symbols in the
+       determinant form: 500 ppm and 100 kHz (states on X and Y), 100 ppm and
+       1 MHz (45 degrees) and 300 ppm and 3 MHz (random states).
+   * - ``sim-timing_dgd_trace``, ``sim-timing_dgd_trace96`` (long)
+     - ``test_timing_dgd_trace``
+     - The trace form on the same kind of channel (300 ppm, 100 kHz, states
+       at 45 degrees), bit for bit against the model, with its lock, lock
+       metric and timing figures logged before the targets are checked.
    * - ``sim-eq``, ``sim-eq96``
      - ``test_eq``
      - Filter, gradient, updates and the start-up rules with scripted errors:
