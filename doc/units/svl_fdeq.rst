@@ -67,7 +67,7 @@ EP is 2P and EP4 is P/4.
      - new centroid, and the sequence is past its X-only phase
    * - ``tap_snap_i``
      - 1
-     - copies the 4 x 65 taps in force to the snapshot
+     - copies the 4 x 65 tap registers to the snapshot
    * - ``tap_addr_i``
      - 9
      - snapshot address, tap k of filter f at f*65 + k (f = 0 to 3 for xx, xy,
@@ -322,3 +322,236 @@ This is exp(-j*2*pi*32*k/N), ``(-j)^k`` for N = 128 and for N = 256 the
 
 Adaptation
 ----------
+
+The taps are kept in the time domain, four filters of 65 complex taps
+(``w_xx``, ``w_xy``, ``w_yx``, ``w_yy``), and the coefficient bank in use is
+their transform. Taps are 16-bit signed per component with 12 fraction bits,
+as in ``svl_eq``. One block in every U valid blocks is marked, its errors come
+back from ``svl_cpr``, and an adaptation engine turns them into a tap update
+and a new bank in three passes of one shared N-point transform.
+
+Steps and rounds
+^^^^^^^^^^^^^^^^
+
+A step is a cycle in which a valid block is multiplied by the bank (block t
+is multiplied in cycle t + 19, Pipeline). Steps are numbered k = 0, 1, 2 and so on from reset
+(modulo 256 in the hardware). Round r holds steps ``32r`` to ``32r + 31``,
+and slot ``k mod 32`` names a step within its round. The engine pipeline,
+its transform and every engine register advance on steps only, so an idle
+cycle stalls the engine and never moves a result.
+
+Marking
+^^^^^^^
+
+With ``U = 2^u_log2`` from the marking copy of the configuration, the block of
+step k is marked when ``k mod 32 = S_MARK``, ``(k div 32) mod (U/32) = 0`` and
+marking is not held (see Update epoch). Its ``side_o.mark`` is set, and its two
+input spectra (``X`` and ``Y`` of R19, 16-bit per component in natural bin
+order, with their exponents ``Ex`` and ``Ey``) are written to the spectrum FIFO (``svl_ram_1r1w``, eight entries)
+in that step.
+
+The marking copy holds ``u_log2`` and is loaded from ``cfg_i`` at slot 0 of a
+round when the block of that step carries an epoch different from the copy, and
+at slot 0 of the first round after reset. A change of U therefore takes effect
+at a round boundary, and updates in flight continue.
+
+The error of the marked block returns on ``err_x_i``/``err_y_i`` in four
+cycles with ``err_side_i.valid`` high, cycle c carrying symbols
+``c*P/4 .. c*P/4 + P/4 - 1``. The four cycles are collected into the error
+buffer, ``e_x(j)`` and ``e_y(j)`` for j = 0 to P-1 (12 bits per component).
+
+The last error cycle of a block marked in step k lies at most ``D_E - 1``
+cycles after step k, with
+
+.. code-block:: text
+
+   D_E = (LAT_FDEQ - 19) + LAT_FOE + D_CPR_FD + 4 = 71
+
+where ``D_CPR_FD`` = 38 is the delay from a marked block at the ``svl_cpr``
+input to its first error cycle (``svl_cpr`` spec). A step takes at least one
+cycle, so the errors are complete D_E steps after the marked step.
+``S_MARK = (-D_E) mod 32 = 25``, so they complete exactly at the start of a
+round. Both numbers hold in both builds.
+
+Passes
+^^^^^^
+
+An update takes three passes in three consecutive rounds. Pass one starts in
+the round that begins at step ``k_mark + D_E``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - transform inputs (slot of issue)
+     - results (slot)
+     - budget
+   * - 1, error frames
+     - error frame x (0), error frame y (1)
+     - ``E'_x``, ``E'_y`` into the E registers (``L + 0``, ``L + 1``)
+     - ``L + 2`` steps
+   * - 2, gradients
+     - FIFO read (0), products ``Q_xx``, ``Q_xy``, ``Q_yx``, ``Q_yy`` (3 to 6)
+     - steps of the four filters accumulated (``L + 4`` to ``L + 7``), sequence
+       decided (``L + 8``), seed or restart written (``L + 9``)
+     - ``L + 10`` steps
+   * - 3, tap transforms
+     - taps of xx, xy, yx, yy zero-padded to N (7 to 10)
+     - inactive bank written (``L + 8`` to ``L + 11``), select flipped (31)
+     - 32 steps
+
+L is the latency of the forward N-point transform of the filter path, 18 in
+both builds, so every pass ends inside its round and the three passes of
+three different updates use the transform in different slots. The
+transform is issued in slots 0 to 10 only.
+
+Pass two reads the taps that pass two of the previous round accumulated, and
+pass three reads them in slots 7 to 10, before this round's accumulation. The
+set written by pass three of update u is therefore exactly the taps after u's
+own step. The new select is in force for the block of the first step of the
+next round. The loop delay from a marked step to the first step filtered with
+its update is ``D_E + 96`` = 167 steps in both builds.
+
+Arithmetic
+^^^^^^^^^^
+
+``rnd``, ``scale``, ``sat`` and ``bfp19`` are those of the filter path, and
+``fft(v)`` is its forward transform of N points (the four sections, each
+followed by ``bfp19``, the result taken in natural order through ``bitrev``)
+with its exponent counted from 0. An inverse
+transform is ``conj(fft(conj(v)))``, unnormalized.
+
+Pass one, per polarization a:
+
+.. code-block:: text
+
+   eps[n] = 16 * e_a(j)   for n = 64 + 2j, j = 0 .. P-1;   0 elsewhere
+   E'_a, e_Ea = fft(eps)            # natural bin order after bit reversal
+
+Pass two, for filter ab (a the output, b the input polarization) and every
+bin k:
+
+.. code-block:: text
+
+   q.re = rnd(E'_a.re * X'_b.re + E'_a.im * X'_b.im, 15)
+   q.im = rnd(E'_a.im * X'_b.re - E'_a.re * X'_b.im, 15)
+   Q_ab, e_Q = bfp19(q)
+   g, e_g = conj(fft(conj(Q_ab)))   # natural order, lag m at index m
+   r = s + log2(N) - 3 - (e_Ea + e_Xb + e_Q + e_g)
+   w_ab[m] = sat16(w_ab[m] + sat16(scale(g[m], r)))   for m = 0 .. 64
+
+per component, where s is the step of the phase in which the update's block
+was filtered (``mu_cma_shift``, ``mu_dd_shift`` or ``mu_rde_shift``). Lags 65
+to N-1 are dropped, so the update is the constrained one and the filter never
+wraps. ``g[m] * 2^(e_Ea + e_Xb + e_Q + e_g + 5 - log2(N))`` equals, within
+rounding, the exact sum ``sum over j of e_a(j) * conj(x_b(64 + 2j - m))`` over
+the marked block's frame, so the step is that sum divided by ``2^(s+2)``, the
+same step per update as ``svl_eq`` with its 8-bit delay line. The error is
+"wanted minus actual", so adding it is the gradient step.
+
+Pass three, for filter f:
+
+.. code-block:: text
+
+   t[m] = w_f[m] for m = 0 .. 64;   0 for m = 65 .. N-1
+   V, e_V = fft(t)
+
+and bin k of filter f in the inactive bank receives
+``sat16(V[k] * 2^e_V)`` per component, the DFT of the taps in tap words of the
+Coefficients section. One bank write carries all N bins of a filter.
+
+Update epoch
+^^^^^^^^^^^^
+
+Every update carries the update epoch current when its block was marked. The
+epoch changes on an X restart, a Y seed or re-seed, a tap write from the
+registers, a change of the working ``mod``, and a restart on ``restart_i``.
+A pass of an update whose epoch differs from the current one does nothing: no
+E registers, no accumulation, no decision, no bank write and no flip. The
+update whose decision made the change (a seed or an X restart) takes the new
+epoch with its change and goes on to pass three.
+
+After any change but ``restart_i``, marking is held until a pass three has
+read all four filters after the change and flipped the select. A tap write
+from the registers sets a refresh request. At slot 0 of a round with the
+request set, the request clears, an update in pass two of that round is
+dropped, and pass three of that round transforms the taps as they stand in
+slots 7 to 10 whether or not an update is in it. A tap write in slots 7 to 10
+sets the request again.
+
+Restart on ``restart_i`` puts all four filters at their start taps, asserts
+``start_i`` of the banks in the same cycle (Start transform),
+empties the FIFO and the error buffer, changes the epoch and sets the phase to
+X-only CMA. Marking goes on at the next marking step, because both banks
+already hold the transform of the taps in use.
+
+Start taps and start-up sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After reset and restart ``w_xx[32] = w_yy[32] = 16384 + 0j`` and every other
+tap is zero. The sequence, its phases, codes, steps, counts ``n`` and ``run``
+and its rules are those of ``svl_eq`` (Start-up sequence), decided once per
+update in pass two (slot ``L + 8``) from the update's statistics and the
+working configuration, with these differences:
+
+- ``gen`` is replaced by the update epoch.
+- Seeding Y sets ``w_yy[k] = conj(w_xx[64-k])`` and
+  ``w_yx[k] = -conj(w_xy[64-k])``, with saturating negation.
+- Start r of an X restart has every xx and xy tap zero except
+  ``w_xx[32] = 14189`` and ``w_xy[32] = 8192 * j^((r-1) mod 4)``.
+- With ``freeze`` set the update is dropped in pass two and nothing else
+  happens.
+
+The phase decided with an update comes into force with its bank, at the
+first step of the round after its pass three. ``side_o.mode`` and
+``side_o.usable`` of a block follow the phase in force at its bin-product step.
+
+The statistics of an update come from its marked block's output symbols:
+
+- dispersion ``D = S >> 5``, with S the sum of the ``svl_eq`` dispersion terms
+  of X symbols j = 0 to 31 and the ring of the block's ``mod``;
+- correlation over lags d = -16 to 16 and ``J = P - 16`` symbols per lag.
+  For d = 0 to 16 the pairs are ``(X_j, Y_(j-d))`` and for d = -16 to -1 the
+  pairs are ``(Y_j, X_(j+d))``, j = 16 to P-1. ``A_d`` and ``B_d`` are the
+  ``svl_eq`` quadrant sums of these pairs and ``M = max over d of
+  |A_d| + |B_d|``. The re-seed test is ``65536 * M > 2 * J * corr_thresh``.
+
+The working copy of ``cfg_fdeq_t`` and ``mod`` used for a decision is loaded
+in pass two from ``cfg_i`` and ``mod_i`` when the update's block carries an
+epoch different from the copy's, and by the first update after reset.
+
+Tap centroid
+^^^^^^^^^^^^
+
+Pass three also forms, from the taps it reads,
+
+.. code-block:: text
+
+   e_f[m] = (w_f[m].re^2 + w_f[m].im^2) >> 16
+   cx = sat16(sum over m of (m - 32) * (e_xx[m] + e_xy[m]))
+   cy = sat16(sum over m of (m - 32) * (e_yx[m] + e_yy[m]))
+
+``centroid_o = cx``, ``centroid_y_o = cy`` and ``centroid_joint_o`` (phase of
+the set not X-only CMA) change, and ``centroid_valid_o`` is high for one
+cycle, in the cycle after the flip. One tap of offset in a unit-gain filter
+gives 4096, as in ``svl_eq``. After reset and restart the outputs are zero and
+``centroid_joint_o`` is low.
+
+Tap access
+^^^^^^^^^^
+
+A pulse on ``tap_snap_i`` copies the 260 tap registers as they stand in that
+cycle into the snapshot. They may hold one accumulated update that is not yet
+in force. ``tap_rdata_o`` returns word ``tap_addr_i`` of the snapshot one
+cycle later. A write (``tap_we_i``) replaces tap ``tap_addr_i`` at the end of
+its cycle and overrides an accumulation or seed of the same tap in that
+cycle. Addresses 260 to 511 read zero and ignore writes.
+
+Assertions
+^^^^^^^^^^
+
+- Two passes never issue to the transform in the same step.
+- The FIFO never overflows or underflows.
+- The select flips only in slot 31 after four bank writes of one pass three.
+- No block is marked while marking is held.
+- The four error cycles of a marked block arrive within its D_E steps.
