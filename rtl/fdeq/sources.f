@@ -1,0 +1,3 @@
+rtl/fdeq/svl_fdeq_pkg.sv
+rtl/fdeq/svl_fdeq_centroid.sv
+rtl/fdeq/svl_fdeq_taps.sv
