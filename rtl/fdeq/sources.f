@@ -1,3 +1,4 @@
 rtl/fdeq/svl_fdeq_pkg.sv
 rtl/fdeq/svl_fdeq_centroid.sv
 rtl/fdeq/svl_fdeq_taps.sv
+rtl/fdeq/svl_fdeq_stat.sv
