@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*rst_ni*"
 // and synthesis removes it.
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_valid_o'*"
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_tag_o'*"
+
+// The write mask of a RAM wider than 8192 bits is one replication of its width.
+lint_off -rule WIDTHCONCAT -file "*rtl/common/svl_ram_1r1w.sv" -match "*Replication*"
