@@ -3,9 +3,9 @@ module svl_fdeq_engine
   import svl_pkg::*;
   import svl_eq_pkg::*;
   import svl_fdeq_pkg::*;
-  import svl_cd_pkg::DATA_W;
-  import svl_cd_pkg::EXP_W;
-  import svl_cd_pkg::bitrev;
+  import svl_fft_pkg::DATA_W;
+  import svl_fft_pkg::EXP_W;
+  import svl_fft_pkg::bitrev;
 #(
     parameter  int P   = 32,
     localparam int N   = frame_len(P),

@@ -15,7 +15,10 @@ module svl_fdeq_taps
     // working configuration, pass two
     input  logic                          load_i,
     input  logic                          load_epoch_i,      // epoch of the update's block
-    output cfg_fdeq_t                     cfg_o,
+    output logic                          freeze_o,
+    output logic        [   FD_EXP_W-1:0] mu_cma_shift_o,
+    output logic        [   FD_EXP_W-1:0] mu_dd_shift_o,
+    output logic        [   FD_EXP_W-1:0] mu_rde_shift_o,
     // decision and seed, pass two
     input  logic                          decide_i,
     input  fd_stat_t                      decide_stat_i,
@@ -75,7 +78,10 @@ module svl_fdeq_taps
   // WORKING CONFIGURATION
   logic      primed_q;
   logic      epoch_q;
+  // u_log2 has its own marking copy in the engine.
+  // verilator lint_off UNUSEDSIGNAL
   cfg_fdeq_t cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
   mod_e      mod_q;
   logic      cfg_load;
   logic      mod_change;
@@ -97,7 +103,10 @@ module svl_fdeq_taps
     end
   end
 
-  assign cfg_o = cfg_q;
+  assign freeze_o       = cfg_q.freeze;
+  assign mu_cma_shift_o = cfg_q.mu_cma_shift;
+  assign mu_dd_shift_o  = cfg_q.mu_dd_shift;
+  assign mu_rde_shift_o = cfg_q.mu_rde_shift;
 
   // SEQUENCE DECISION
   eq_phase_e               seq_phase_q;
