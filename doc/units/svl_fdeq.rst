@@ -391,7 +391,8 @@ the round that begins at step ``k_mark + D_E``.
      - ``E'_x``, ``E'_y`` into the E registers (``L + 0``, ``L + 1``)
      - ``L + 2`` steps
    * - 2, gradients
-     - FIFO read (0), products ``Q_xx``, ``Q_xy``, ``Q_yx``, ``Q_yy`` (3 to 6)
+     - FIFO read (30 of the round before), products ``Q_xx``, ``Q_xy``,
+       ``Q_yx``, ``Q_yy`` (3 to 6)
      - steps of the four filters accumulated (``L + 4`` to ``L + 7``), sequence
        decided (``L + 8``), seed or restart written (``L + 9``)
      - ``L + 10`` steps
@@ -404,6 +405,11 @@ L is the latency of the forward N-point transform of the filter path, 18 in
 both builds, so every pass ends inside its round and the three passes of
 three different updates use the transform in different slots. The
 transform is issued in slots 0 to 10 only.
+
+A product takes four steps before its issue: the multiplies, the sum with its
+rounding, the search for the block floating point shift, and the shift. Filter
+f is therefore multiplied in slot ``31 + f`` (modulo 32), and the FIFO entry of
+the update is read in slot 30 of the round of its pass one.
 
 Pass two reads the taps that pass two of the previous round accumulated, and
 pass three reads them in slots 7 to 10, before this round's accumulation. The
@@ -419,7 +425,9 @@ Arithmetic
 ``fft(v)`` is its forward transform of N points (the four sections, each
 followed by ``bfp19``, the result taken in natural order through ``bitrev``)
 with its exponent counted from 0. An inverse
-transform is ``conj(fft(conj(v)))``, unnormalized.
+transform is ``conj(fft(conj(v)))``, unnormalized. The transform takes 16-bit
+inputs, so the conjugate at its input negates with saturation (an imaginary
+part of -32768 enters as 32767). The conjugate of its output is exact.
 
 Pass one, per polarization a:
 
@@ -469,7 +477,10 @@ registers, a change of the working ``mod``, and a restart on ``restart_i``.
 A pass of an update whose epoch differs from the current one does nothing: no
 E registers, no accumulation, no decision, no bank write and no flip. The
 update whose decision made the change (a seed or an X restart) takes the new
-epoch with its change and goes on to pass three.
+epoch with its change and goes on to pass three. The epoch is compared in
+every step of a pass, so a change in the middle of a pass ends that pass at
+once. A seed or X restart decided in slot ``L + 8`` is written in slot
+``L + 9`` even if the epoch changes in between.
 
 After any change but ``restart_i``, marking is held until a pass three has
 read all four filters after the change and flipped the select. A tap write
@@ -477,13 +488,18 @@ from the registers sets a refresh request. At slot 0 of a round with the
 request set, the request clears, an update in pass two of that round is
 dropped, and pass three of that round transforms the taps as they stand in
 slots 7 to 10 whether or not an update is in it. A tap write in slots 7 to 10
-sets the request again.
+sets the request again. A change of the working ``mod`` also sets the
+request, because marking is held after it and no update of the new epoch
+could otherwise reach pass three. A refresh is not an update, so a later
+change does not stop its pass three. The change sets the request again.
 
 Restart on ``restart_i`` puts all four filters at their start taps, asserts
 ``start_i`` of the banks in the same cycle (Start transform),
 empties the FIFO and the error buffer, changes the epoch and sets the phase to
 X-only CMA. Marking goes on at the next marking step, because both banks
-already hold the transform of the taps in use.
+already hold the transform of the taps in use. No block is marked in a cycle
+with ``restart_i`` high, and error cycles of blocks marked before the restart
+are not collected.
 
 Start taps and start-up sequence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -501,6 +517,9 @@ working configuration, with these differences:
   ``w_xx[32] = 14189`` and ``w_xy[32] = 8192 * j^((r-1) mod 4)``.
 - With ``freeze`` set the update is dropped in pass two and nothing else
   happens.
+- The Y filters (yx, yy) take the step of an update unless its block was
+  filtered in X-only CMA, whose Y errors are discarded. The step s is also
+  that of the phase in which the block was filtered.
 
 The phase decided with an update comes into force with its bank, at the
 first step of the round after its pass three. ``side_o.mode`` and
@@ -509,7 +528,9 @@ first step of the round after its pass three. ``side_o.mode`` and
 The statistics of an update come from its marked block's output symbols:
 
 - dispersion ``D = S >> 5``, with S the sum of the ``svl_eq`` dispersion terms
-  of X symbols j = 0 to 31 and the ring of the block's ``mod``;
+  of X symbols j = 0 to 31 and the ring of the block's ``mod`` (a copy of
+  ``mod_i`` loaded when a valid block of a new epoch, or the first valid
+  block after reset, leaves the unit);
 - correlation over lags d = -16 to 16 and ``J = P - 16`` symbols per lag.
   For d = 0 to 16 the pairs are ``(X_j, Y_(j-d))`` and for d = -16 to -1 the
   pairs are ``(Y_j, X_(j+d))``, j = 16 to P-1. ``A_d`` and ``B_d`` are the
@@ -518,7 +539,9 @@ The statistics of an update come from its marked block's output symbols:
 
 The working copy of ``cfg_fdeq_t`` and ``mod`` used for a decision is loaded
 in pass two from ``cfg_i`` and ``mod_i`` when the update's block carries an
-epoch different from the copy's, and by the first update after reset.
+epoch different from the copy's, and by the first update after reset. The
+copy is loaded in slot 0 of pass two, and the first load after reset is not a
+change of ``mod``.
 
 Tap centroid
 ^^^^^^^^^^^^
@@ -554,4 +577,6 @@ Assertions
 - The FIFO never overflows or underflows.
 - The select flips only in slot 31 after four bank writes of one pass three.
 - No block is marked while marking is held.
-- The four error cycles of a marked block arrive within its D_E steps.
+- Error cycle c of the block marked in cycle s arrives in cycle
+  ``s + D_E - 4 + c``, with the epoch of that block.
+- The error buffer is never overwritten before pass one has read it.
