@@ -16,5 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*rst_ni*"
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_valid_o'*"
 lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_tag_o'*"
 
+// A delay line of depth zero is a wire and keeps the clock port, so both
+// variants share one port list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*clk_i*"
+
 // The write mask of a RAM wider than 8192 bits is one replication of its width.
 lint_off -rule WIDTHCONCAT -file "*rtl/common/svl_ram_1r1w.sv" -match "*Replication*"

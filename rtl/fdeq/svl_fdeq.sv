@@ -42,6 +42,7 @@ module svl_fdeq
   localparam int COPY_ENGINE = 0;
   localparam int COPY_FFT = 1;
   localparam int COPY_TAPS = 2;
+  localparam int COEF_COPIES = 2;  // bank copies for the real and imaginary data
 
   // SIDEBAND TO THE BIN PRODUCTS
   // The step enables are copies of one valid bit, registered from the stage before the bin
@@ -75,18 +76,19 @@ module svl_fdeq
   end
 
   // FILTER PATH AND BANKS
-  coef_t [ FD_FILTERS-1:0][N-1:0] coef;
-  coef_t [          N-1:0]        spec_x;
-  coef_t [          N-1:0]        spec_y;
-  logic  [   FD_EXP_W-1:0]        spec_exp_x;
-  logic  [   FD_EXP_W-1:0]        spec_exp_y;
-  side_t                          spec_side;
-  logic                           bank_we;
-  logic  [FD_FILTER_W-1:0]        bank_filter;
-  coef_t [          N-1:0]        bank_wdata;
-  logic                           bank_flip;
-  logic                           bank_start;
-  logic                           bank_sel;
+  coef_t [COEF_COPIES-1:0][FD_FILTERS-1:0][N-1:0] coef;
+  coef_t [          N-1:0]                        spec_x;
+  coef_t [          N-1:0]                        spec_y;
+  logic  [   FD_EXP_W-1:0]                        spec_exp_x;
+  logic  [   FD_EXP_W-1:0]                        spec_exp_y;
+  side_t                                          spec_side;
+  side_t                                          filt_side;
+  logic                                           bank_we;
+  logic  [FD_FILTER_W-1:0]                        bank_filter;
+  coef_t [          N-1:0]                        bank_wdata;
+  logic                                           bank_flip;
+  logic                                           bank_start;
+  logic                                           bank_sel;
 
   svl_fdeq_filt #(
       .P(P)
@@ -103,11 +105,13 @@ module svl_fdeq
       .spec_y_o    (spec_y),
       .spec_exp_x_o(spec_exp_x),
       .spec_exp_y_o(spec_exp_y),
-      .spec_side_o (spec_side)
+      .spec_side_o (spec_side),
+      .side_o      (filt_side)
   );
 
   svl_fdeq_bank #(
-      .P(P)
+      .N     (N),
+      .COPIES(COEF_COPIES)
   ) u_bank (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -309,6 +313,8 @@ module svl_fdeq
   // ASSERTIONS
   `SVL_ASSERT(a_steps_agree, step_q == {STEP_COPIES{side19_q.valid}}, clk_i, rst_ni)
   `SVL_ASSERT(a_spectra_aligned, spec_side == side19_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_output_aligned, filt_side == '{valid: side_o.valid, epoch: side_o.epoch}, clk_i,
+              rst_ni)
   `SVL_ASSERT(a_mark_on_valid, !mark || side19_q.valid, clk_i, rst_ni)
   `SVL_ASSERT(a_bank_select_known, !$isunknown(bank_sel), clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_side_known, side_o, clk_i, rst_ni)
