@@ -313,8 +313,8 @@ module svl_fdeq
   // ASSERTIONS
   `SVL_ASSERT(a_steps_agree, step_q == {STEP_COPIES{side19_q.valid}}, clk_i, rst_ni)
   `SVL_ASSERT(a_spectra_aligned, spec_side == side19_q, clk_i, rst_ni)
-  `SVL_ASSERT(a_output_aligned, filt_side == '{valid: side_o.valid, epoch: side_o.epoch}, clk_i,
-              rst_ni)
+  `SVL_ASSERT(a_output_aligned, filt_side == side_t'{valid: side_o.valid, epoch: side_o.epoch},
+              clk_i, rst_ni)
   `SVL_ASSERT(a_mark_on_valid, !mark || side19_q.valid, clk_i, rst_ni)
   `SVL_ASSERT(a_bank_select_known, !$isunknown(bank_sel), clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_side_known, side_o, clk_i, rst_ni)

@@ -6,53 +6,53 @@ module svl_fdeq_taps
 #(
     parameter int P = 32
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          restart_i,
-    input  cfg_fdeq_t                     cfg_i,
-    input  mod_e                          mod_i,
-    input  logic                          step_i,            // engine pipelines advance
+    input logic clk_i,
+    input logic rst_ni,
+    input logic restart_i,
+    input cfg_fdeq_t cfg_i,
+    input mod_e mod_i,
+    input logic step_i,  // engine pipelines advance
     // working configuration, pass two
-    input  logic                          load_i,
-    input  logic                          load_epoch_i,      // epoch of the update's block
-    output logic                          freeze_o,
-    output logic        [   FD_EXP_W-1:0] mu_cma_shift_o,
-    output logic        [   FD_EXP_W-1:0] mu_dd_shift_o,
-    output logic        [   FD_EXP_W-1:0] mu_rde_shift_o,
+    input logic load_i,
+    input logic load_epoch_i,  // epoch of the update's block
+    output logic freeze_o,
+    output logic [FD_EXP_W-1:0] mu_cma_shift_o,
+    output logic [FD_EXP_W-1:0] mu_dd_shift_o,
+    output logic [FD_EXP_W-1:0] mu_rde_shift_o,
     // decision and seed, pass two
-    input  logic                          decide_i,
-    input  fd_stat_t                      decide_stat_i,
-    input  logic                          apply_i,
-    output eq_phase_e                     seq_phase_o,       // phase after the last decision
+    input logic decide_i,
+    input fd_stat_t decide_stat_i,
+    input logic apply_i,
+    output eq_phase_e seq_phase_o,  // phase after the last decision
     // accumulation, pass two
-    input  logic                          acc_i,
-    input  logic        [FD_FILTER_W-1:0] acc_filter_i,
-    input  fd_filter_t                    acc_step_i,
+    input logic acc_i,
+    input logic [FD_FILTER_W-1:0] acc_filter_i,
+    input fd_filter_t acc_step_i,
     // tap reads, pass three
-    input  logic                          read_i,
-    input  logic        [FD_FILTER_W-1:0] read_filter_i,
-    output fd_filter_t                    read_taps_o,
+    input logic read_i,
+    input logic [FD_FILTER_W-1:0] read_filter_i,
+    output fd_filter_t read_taps_o,
     // flip of the select
-    input  logic                          flip_i,
-    input  logic                          flip_update_i,     // the flip puts an update in force
-    input  eq_phase_e                     flip_phase_i,
-    output eq_phase_e                     phase_o,           // phase in force
+    input logic flip_i,
+    input logic flip_update_i,  // the flip puts an update in force
+    input eq_phase_e flip_phase_i,
+    output eq_phase_e phase_o,  // phase in force
     // update epoch changes
-    output logic                          change_own_o,      // seed or X restart written
-    output logic                          change_other_o,    // tap write or working mod change
-    output logic                          start_o,           // banks take the start transform
+    output logic change_own_o,  // seed, X restart or working mod change
+    output logic change_other_o,  // tap write from the registers
+    output logic start_o,  // banks take the start transform
     // centroid
-    output logic signed [           15:0] centroid_o,
-    output logic signed [           15:0] centroid_y_o,
-    output logic                          centroid_valid_o,
-    output logic                          centroid_joint_o,
+    output logic signed [15:0] centroid_o,
+    output logic signed [15:0] centroid_y_o,
+    output logic centroid_valid_o,
+    output logic centroid_joint_o,
     // tap access
-    input  logic                          tap_snap_i,
-    input  logic        [  FD_TAP_AW-1:0] tap_addr_i,
-    output logic        [           31:0] tap_rdata_o,
-    input  logic        [           31:0] tap_wdata_i,
-    input  logic                          tap_we_i,
-    output stat_eq_t                      stat_o
+    input logic tap_snap_i,
+    input logic [FD_TAP_AW-1:0] tap_addr_i,
+    output logic [31:0] tap_rdata_o,
+    input logic [31:0] tap_wdata_i,
+    input logic tap_we_i,
+    output stat_eq_t stat_o
 );
 
   `include "svl_assert.svh"
@@ -306,9 +306,8 @@ module svl_fdeq_taps
 
   assign read_taps_o = tap_q[read_filter_i];
   assign start_o = restart_i;
-  assign change_own_o = !restart_i && (seed_now || restart_now);
-  assign change_other_o = !restart_i && (tap_we_i && tap_addr_i < FD_TAP_AW'(FD_TAP_WORDS) ||
-      mod_change);
+  assign change_own_o = !restart_i && (seed_now || restart_now || mod_change);
+  assign change_other_o = !restart_i && tap_we_i && tap_addr_i < FD_TAP_AW'(FD_TAP_WORDS);
 
   // PHASE IN FORCE
   eq_phase_e               phase_q;
