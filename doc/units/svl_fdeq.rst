@@ -490,22 +490,26 @@ epoch changes on an X restart, a Y seed or re-seed, a tap write from the
 registers, a change of the working ``mod``, and a restart on ``restart_i``.
 A pass of an update whose epoch differs from the current one does nothing: no
 E registers, no accumulation, no decision, no bank write and no flip. The
-update whose decision made the change (a seed or an X restart) takes the new
-epoch with its change and goes on to pass three. The epoch is compared in
-every step of a pass, so a change in the middle of a pass ends that pass at
-once. A seed or X restart decided in slot ``L + 8`` is written in slot
-``L + 9`` even if the epoch changes in between.
+update that made the change (a seed or an X restart written in slot
+``L + 9``, or a new working ``mod`` loaded in slot 0 of its pass two) takes the
+new epoch with its change and goes on to pass three. The change of a seed or
+X restart is in slot ``L + 9``, the cycle of its write. The epoch is compared
+in every step of a pass, with the epoch as it stands at the start of the
+cycle, so a change in the middle of a pass ends that pass after the cycle of
+the change. For example, a tap write in slot ``L + 5`` leaves the
+accumulation of xx and xy (slots ``L + 4`` and ``L + 5``) in the taps, and
+the update does nothing more. A seed or X restart decided in slot ``L + 8`` is
+written in slot ``L + 9`` even if the epoch changes in between.
 
 After any change but ``restart_i``, marking is held until a pass three has
-read all four filters after the change and flipped the select. A tap write
+read all four filters after the change and flipped the select, that is, until
+a flip whose slot 7 lies in a later cycle than the last change. A tap write
 from the registers sets a refresh request. At slot 0 of a round with the
 request set, the request clears, an update in pass two of that round is
 dropped, and pass three of that round transforms the taps as they stand in
 slots 7 to 10 whether or not an update is in it. A tap write in slots 7 to 10
-sets the request again. A change of the working ``mod`` also sets the
-request, because marking is held after it and no update of the new epoch
-could otherwise reach pass three. A refresh is not an update, so a later
-change does not stop its pass three. The change sets the request again.
+sets the request again. A refresh is not an update, so a later change does
+not stop its pass three. ``restart_i`` clears the request and the hold.
 
 Restart on ``restart_i`` puts all four filters at their start taps, asserts
 ``start_i`` of the banks in the same cycle (Start transform),
@@ -569,10 +573,11 @@ Pass three also forms, from the taps it reads,
    cy = sat16(sum over m of (m - 32) * (e_yx[m] + e_yy[m]))
 
 ``centroid_o = cx``, ``centroid_y_o = cy`` and ``centroid_joint_o`` (phase of
-the set not X-only CMA) change, and ``centroid_valid_o`` is high for one
+the set not X-only CMA) change on every flip, and ``centroid_valid_o`` is high for one
 cycle, in the cycle after the flip. One tap of offset in a unit-gain filter
 gives 4096, as in ``svl_eq``. After reset and restart the outputs are zero and
-``centroid_joint_o`` is low.
+``centroid_joint_o`` is low. The phase of the set after a refresh flip is the
+phase in force, which a refresh does not change.
 
 Tap access
 ^^^^^^^^^^
@@ -580,7 +585,9 @@ Tap access
 A pulse on ``tap_snap_i`` copies the 260 tap registers as they stand in that
 cycle into the snapshot. They may hold one accumulated update that is not yet
 in force. ``tap_rdata_o`` returns word ``tap_addr_i`` of the snapshot one
-cycle later. A write (``tap_we_i``) replaces tap ``tap_addr_i`` at the end of
+cycle later, so an address presented in the cycle of a pulse reads the
+previous snapshot. The snapshot is zero after reset and is not cleared by
+restart. A write (``tap_we_i``) replaces tap ``tap_addr_i`` at the end of
 its cycle and overrides an accumulation or seed of the same tap in that
 cycle. Addresses 260 to 511 read zero and ignore writes.
 
