@@ -22,3 +22,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*clk_i*"
 
 // The write mask of a RAM wider than 8192 bits is one replication of its width.
 lint_off -rule WIDTHCONCAT -file "*rtl/common/svl_ram_1r1w.sv" -match "*Replication*"
+
+// A build holds one of the two equalizers, so the constants of the other go unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/svl_pkg.sv" -match "*'FD_*"
+lint_off -rule UNUSEDPARAM -file "*rtl/fdeq/svl_fdeq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/eq/svl_eq_pkg.sv"

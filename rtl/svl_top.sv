@@ -260,31 +260,66 @@ module svl_top
   logic      [    1:0] err_phase;
   stat_eq_t            eq_stat;
 
-  svl_eq #(
-      .P(P)
-  ) u_eq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .restart_i       (chain_restart),
-      .cfg_i           (cfg.eq),
-      .mod_i           (cfg.mod),
-      .x_i             (eb_x),
-      .y_i             (eb_y),
-      .side_i          (eb_side),
-      .x_o             (eq_x),
-      .y_o             (eq_y),
-      .side_o          (eq_side),
-      .err_x_i         (err_x),
-      .err_y_i         (err_y),
-      .err_side_i      (err_side),
-      .err_phase_i     (err_phase),
-      .centroid_o      (eq_centroid),
-      .centroid_valid_o(eq_centroid_valid),
-      .tap_snap_i      (tap_snap),
-      .tap_addr_i      (tap_addr),
-      .tap_rdata_o     (tap_rdata),
-      .stat_o          (eq_stat)
-  );
+  if (EQ_FD == 0) begin : g_eq
+    svl_eq #(
+        .P(P)
+    ) u_eq (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .restart_i       (chain_restart),
+        .cfg_i           (cfg.eq),
+        .mod_i           (cfg.mod),
+        .x_i             (eb_x),
+        .y_i             (eb_y),
+        .side_i          (eb_side),
+        .x_o             (eq_x),
+        .y_o             (eq_y),
+        .side_o          (eq_side),
+        .err_x_i         (err_x),
+        .err_y_i         (err_y),
+        .err_side_i      (err_side),
+        .err_phase_i     (err_phase),
+        .centroid_o      (eq_centroid),
+        .centroid_valid_o(eq_centroid_valid),
+        .tap_snap_i      (tap_snap),
+        .tap_addr_i      (tap_addr),
+        .tap_rdata_o     (tap_rdata),
+        .stat_o          (eq_stat)
+    );
+  end else begin : g_fdeq
+    logic signed [15:0] centroid_y;
+    logic               centroid_joint;
+
+    svl_fdeq #(
+        .P(P)
+    ) u_fdeq (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .restart_i       (chain_restart),
+        .cfg_i           (cfg.fdeq),
+        .mod_i           (cfg.mod),
+        .x_i             (eb_x),
+        .y_i             (eb_y),
+        .side_i          (eb_side),
+        .x_o             (eq_x),
+        .y_o             (eq_y),
+        .side_o          (eq_side),
+        .err_x_i         (err_x),
+        .err_y_i         (err_y),
+        .err_side_i      (err_side),
+        .err_phase_i     (err_phase),
+        .centroid_o      (eq_centroid),
+        .centroid_y_o    (centroid_y),
+        .centroid_valid_o(eq_centroid_valid),
+        .centroid_joint_o(centroid_joint),
+        .tap_snap_i      (tap_snap),
+        .tap_addr_i      (svl_fdeq_pkg::FD_TAP_AW'(tap_addr)),
+        .tap_rdata_o     (tap_rdata),
+        .tap_wdata_i     ('0),
+        .tap_we_i        (1'b0),
+        .stat_o          (eq_stat)
+    );
+  end
 
   // FREQUENCY OFFSET
   sym_t      [      P-1:0] foe_x;
@@ -405,7 +440,7 @@ module svl_top
       .rst_ni    (rst_n),
       .restart_i (restart),
       .snapshot_i(snapshot),
-      .dd_en_i   (cfg.eq.dd_en),
+      .dd_en_i   (EQ_FD != 0 ? cfg.fdeq.dd_en : cfg.eq.dd_en),
       .mod_i     (cfg.mod),
       .fe_i      (fe_stat),
       .tl_i      (tl_stat),
@@ -422,7 +457,7 @@ module svl_top
   );
 
   `SVL_ASSERT_INIT(a_p_supported, P == 32 || P == 96)
-  `SVL_ASSERT_INIT(a_eq_fd_supported, EQ_FD == 0)
+  `SVL_ASSERT_INIT(a_eq_fd_supported, EQ_FD == 0 || EQ_FD == 1)
   `SVL_ASSERT(a_tvalid_known, !$isunknown(m_axis_tvalid_o), clk_i, rst_n)
   `SVL_ASSERT(a_irq_known, !$isunknown(irq_o), clk_i, rst_n)
 
