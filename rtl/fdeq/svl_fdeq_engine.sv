@@ -362,18 +362,42 @@ module svl_fdeq_engine
   logic   [EXP_W-1:0] fft_exp;
   frame_t             q_q;  // conjugated gradient product of the filter issued next
 
-  always_comb begin
-    if (slot == FD_SLOT_W'(SLOT_ERR_X)) begin
-      fft_in = error_frame(err_x_q);
-    end else if (slot == FD_SLOT_W'(SLOT_ERR_Y)) begin
-      fft_in = error_frame(err_y_q);
-    end else if (at(slot, SLOT_PROD, FD_FILTERS)) begin
-      fft_in = q_q;
-    end else if (at(slot, SLOT_TAPS, FD_FILTERS)) begin
-      fft_in = tap_frame(read_taps_i);
-    end else begin
-      fft_in = '0;
+  // The input select of each slot is registered a step ahead, because it drives every
+  // point of the transform input.
+  typedef enum logic [2:0] {
+    IN_ZERO,
+    IN_ERR_X,
+    IN_ERR_Y,
+    IN_PROD,
+    IN_TAPS
+  } input_e;
+
+  function automatic input_e input_of(logic [FD_SLOT_W-1:0] now);
+    if (now == FD_SLOT_W'(SLOT_ERR_X)) return IN_ERR_X;
+    if (now == FD_SLOT_W'(SLOT_ERR_Y)) return IN_ERR_Y;
+    if (at(now, SLOT_PROD, FD_FILTERS)) return IN_PROD;
+    if (at(now, SLOT_TAPS, FD_FILTERS)) return IN_TAPS;
+    return IN_ZERO;
+  endfunction
+
+  input_e input_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_q <= input_of('0);
+    end else if (step_i) begin
+      input_q <= input_of(slot + 1'b1);
     end
+  end
+
+  always_comb begin
+    unique case (input_q)
+      IN_ERR_X: fft_in = error_frame(err_x_q);
+      IN_ERR_Y: fft_in = error_frame(err_y_q);
+      IN_PROD:  fft_in = q_q;
+      IN_TAPS:  fft_in = tap_frame(read_taps_i);
+      default:  fft_in = '0;
+    endcase
   end
 
   assign read_o        = step_i && at(slot, SLOT_TAPS, FD_FILTERS) && pass3;
@@ -432,9 +456,16 @@ module svl_fdeq_engine
   logic [FD_FILTER_W-1:0]                 sum_filter_q;
   logic [FD_FILTER_W-1:0]                 bfp_filter_q;
 
-  assign mul_filter = FD_FILTER_W'(slot + 1'b1);
-  assign mul_out_y  = mul_filter[1];
-  assign mul_in_y   = mul_filter[0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_filter <= FD_FILTER_W'(1);
+    end else if (step_i) begin
+      mul_filter <= FD_FILTER_W'(slot + 2'd2);
+    end
+  end
+
+  assign mul_out_y = mul_filter[1];
+  assign mul_in_y  = mul_filter[0];
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
@@ -658,6 +689,8 @@ module svl_fdeq_engine
   end
 `endif
 
+  `SVL_ASSERT(a_input_select, input_q == input_of(slot), clk_i, rst_ni)
+  `SVL_ASSERT(a_mul_select, mul_filter == FD_FILTER_W'(slot + 1'b1), clk_i, rst_ni)
   `SVL_ASSERT(a_one_pass_per_slot, !step_i || 32'(issue1) + 32'(issue2) + 32'(issue3) <= 1, clk_i,
               rst_ni)
   `SVL_ASSERT(a_fifo_no_overflow, !(mark && fifo_count_q == (FIFO_AW + 1)'(FD_FIFO_DEPTH)), clk_i,
