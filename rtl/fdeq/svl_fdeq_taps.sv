@@ -282,23 +282,25 @@ module svl_fdeq_taps
     end
   end
 
-  function automatic fd_taps_t start_taps();
-    fd_taps_t taps;
-    for (int f = 0; f < FD_FILTERS; f++) begin
-      taps[f] = '0;
-    end
-    taps[F_XX][FD_CENTRE].re = TAP_W'(TAP_INIT);
-    taps[F_YY][FD_CENTRE].re = TAP_W'(TAP_INIT);
-    return taps;
-  endfunction
+  localparam tap_t SPIKE = '{re: TAP_W'(TAP_INIT), im: '0};
 
-  localparam fd_taps_t TAP_START = start_taps();
+  function automatic tap_t start_tap(int f, int k);
+    return (k == FD_CENTRE && (f == F_XX || f == F_YY)) ? SPIKE : '0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_q <= TAP_START;
+      for (int f = 0; f < FD_FILTERS; f++) begin
+        for (int k = 0; k < FD_TAPS; k++) begin
+          tap_q[f][k] <= start_tap(f, k);
+        end
+      end
     end else if (restart_i) begin
-      tap_q <= TAP_START;
+      for (int f = 0; f < FD_FILTERS; f++) begin
+        for (int k = 0; k < FD_TAPS; k++) begin
+          tap_q[f][k] <= start_tap(f, k);
+        end
+      end
     end else begin
       tap_q <= tap_d;
     end
