@@ -387,6 +387,14 @@ cycle, so the errors are complete D_E steps after the marked step.
 ``S_MARK = (-D_E) mod 32 = 25``, so they complete exactly at the start of a
 round. Both numbers hold in both builds.
 
+One error buffer serves every update, so the errors of the next marked block
+(step k + 32 at U = 32) must not arrive before pass one has read the buffer
+in step k + 72. This holds when fewer than 27 cycles between steps k + 32 and
+k + 72 are idle, which the EB guarantees with its isolated idle cycles. A
+longer stall overwrites the buffer, and an assertion reports it. Error cycles
+that no marked block since reset stands behind (after a reset of this unit
+alone) are ignored.
+
 Passes
 ^^^^^^
 

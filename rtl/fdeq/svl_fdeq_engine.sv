@@ -673,6 +673,7 @@ module svl_fdeq_engine
   logic issue3;
   logic [ERR_PIPE-1:0] mark_all_q;  // every mark, restart or not
   logic [ERR_PIPE-1:0] mark_epoch_q;
+  logic [ERR_PIPE-1:0] settled_q;  // cycles since reset fill the mark pipeline
 
   assign issue1 = at(slot, SLOT_ERR_X, 2) && update_q[U_P1].live;
   assign issue2 = at(slot, SLOT_PROD, FD_FILTERS) && update_q[U_P2].live;
@@ -682,7 +683,9 @@ module svl_fdeq_engine
     if (!rst_ni) begin
       mark_all_q   <= '0;
       mark_epoch_q <= '0;
+      settled_q    <= '0;
     end else begin
+      settled_q    <= {settled_q[ERR_PIPE-2:0], 1'b1};
       mark_all_q   <= {mark_all_q[ERR_PIPE-2:0], mark};
       mark_epoch_q <= {mark_epoch_q[ERR_PIPE-2:0], epoch_i};
     end
@@ -700,13 +703,16 @@ module svl_fdeq_engine
   `SVL_ASSERT(a_flip_after_four_writes,
               !bank_flip_o || (slot == FD_SLOT_W'(SLOT_FLIP) && writes_q == 3'd4), clk_i, rst_ni)
   `SVL_ASSERT(a_no_mark_held, !(mark && hold_q), clk_i, rst_ni)
-  `SVL_ASSERT(a_err_pairs_mark, !err_side_i.valid || mark_all_q[FD_ERR_FIRST-1+int'(err_phase_i)],
-              clk_i, rst_ni)
+  // Errors of blocks marked before a reset of this unit alone are ignored, and not checked.
+  `SVL_ASSERT(
+      a_err_pairs_mark,
+      !(err_side_i.valid && settled_q[ERR_PIPE-1]) || mark_all_q[FD_ERR_FIRST-1+int'(err_phase_i)],
+      clk_i, rst_ni)
   `SVL_ASSERT(a_err_returns, !mark_all_q[FD_ERR_FIRST-1] || (err_side_i.valid && err_phase_i == '0),
               clk_i, rst_ni)
   `SVL_ASSERT(
       a_err_epoch,
-      !err_side_i.valid || err_side_i.epoch == mark_epoch_q[FD_ERR_FIRST-1+int'(err_phase_i)],
+      !(err_side_i.valid && settled_q[ERR_PIPE-1]) || err_side_i.epoch == mark_epoch_q[FD_ERR_FIRST-1+int'(err_phase_i)],
       clk_i, rst_ni)
   `SVL_ASSERT(a_err_buffer_free, !(err_write && err_phase_i == '0 && err_full_q), clk_i, rst_ni)
   `SVL_ASSERT_INIT(
