@@ -376,8 +376,9 @@ def equalizer_error(re, im, phase, foe_phase, mode, mod=0):
 class CprModel:
     """Valid blocks in arrival order; restart before a block makes it block 0."""
 
-    def __init__(self, p):
+    def __init__(self, p, eq_fd=False):
         self.p = p
+        self.eq_fd = eq_fd
         self.pols = [CprPolarization(p), CprPolarization(p)]
         self.count = 0
 
@@ -393,11 +394,18 @@ class CprModel:
     def pilot_loss(self, pol, cycle):
         self.pols[pol].pilot_loss(cycle)
 
-    def block(self, pols, next_pols, mode, ph0, dw, cfg, next_mod=None, cycle=None):
-        """pols and next_pols: ((re, im) of X, (re, im) of Y) as int64 arrays; cfg carries mod."""
+    def block(self, pols, next_pols, mode, ph0, dw, cfg, next_mod=None, cycle=None, mark=False):
+        """pols and next_pols: ((re, im) of X, (re, im) of Y) as int64 arrays; cfg carries mod.
+
+        With EQ_FD the errors are those of all P lanes of a marked block, lane order, and
+        empty for any other block.
+        """
         p = self.p
         phase_c = self.count % 4
-        lanes = np.arange(phase_c, p, 4)
+        if self.eq_fd:
+            lanes = np.arange(p if mark else 0)
+        else:
+            lanes = np.arange(phase_c, p, 4)
         foe_phase = (ph0 + lanes * dw) % (1 << 16)
         out, err = [], []
         for state, (re, im), (next_re, next_im) in zip(self.pols, pols, next_pols):

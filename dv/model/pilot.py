@@ -62,8 +62,13 @@ def next_window(w):
     return ((((w >> 6) ^ (w >> 1)) & 1) << 8) | ((((w >> 5) ^ w) & 1) << 7) | (w >> 2)
 
 
-def lat_pilot(p):
-    return (256 + p - 1) // p + 6
+def lat_pilot(p, eq_fd=False):
+    return (256 + p - 1) // p + 6 + int(bool(eq_fd))
+
+
+def reach(eq_fd):
+    """Symbols by which X and Y are realigned."""
+    return 12 if eq_fd else 2
 
 
 # LOCK STATE MACHINE
@@ -175,8 +180,9 @@ class PilotModel:
     delay line; release() and flush() close records early, as the output port does.
     """
 
-    def __init__(self, p):
+    def __init__(self, p, eq_fd=False):
         self.p = p
+        self.reach = reach(eq_fd)
         self.depth = lat_pilot(p) - 6
         self.epoch = None
         self.spacing = None
@@ -265,15 +271,15 @@ class PilotModel:
                     self.swap = 0
                 elif tx.w == advance(ty.w):
                     self.swap = 1
-            elif d in (1, 2, spacing - 2, spacing - 1):
+            elif 1 <= d <= self.reach or spacing - self.reach <= d:
                 ax, ay = advance(tx.w), advance(ty.w)
                 if ty.w in (ax, next_window(ax)) or next_window(ty.w) == ax:
                     self.swap = 0
                 elif tx.w in (ay, next_window(ay)) or next_window(tx.w) == ay:
                     self.swap = 1
-            if d in (1, 2):
+            if 1 <= d <= self.reach:
                 self.shift = [d, 0]
-            elif d in (spacing - 2, spacing - 1):
+            elif d and spacing - self.reach <= d:
                 self.shift = [0, spacing - d]
             else:
                 self.shift = [0, 0]
