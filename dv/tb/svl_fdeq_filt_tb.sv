@@ -7,27 +7,27 @@ module svl_fdeq_filt_tb
     localparam int N      = frame_len(P),
     localparam int COPIES = 2
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic              clk_i,
+    input  logic              rst_ni,
     // filter path
-    input  smp_t  [2*P-1:0]                      x_i,
-    input  smp_t  [2*P-1:0]                      y_i,
-    input  side_t                                side_i,
-    output sym_t  [  P-1:0]                      x_o,
-    output sym_t  [  P-1:0]                      y_o,
-    output side_t                                side_o,
-    output logic  [  N-1:0][     1:0][DATA_W-1:0] spec_x_o,
-    output logic  [  N-1:0][     1:0][DATA_W-1:0] spec_y_o,
-    output logic  [EXP_W-1:0]                     spec_exp_x_o,
-    output logic  [EXP_W-1:0]                     spec_exp_y_o,
-    output side_t                                spec_side_o,
+    input  smp_t  [  2*P-1:0] x_i,
+    input  smp_t  [  2*P-1:0] y_i,
+    input  side_t             side_i,
+    output sym_t  [    P-1:0] x_o,
+    output sym_t  [    P-1:0] y_o,
+    output side_t             side_o,
+    output coef_t [    N-1:0] spec_x_o,
+    output coef_t [    N-1:0] spec_y_o,
+    output logic  [EXP_W-1:0] spec_exp_x_o,
+    output logic  [EXP_W-1:0] spec_exp_y_o,
+    output side_t             spec_side_o,
     // bank writer
-    input  logic                                 start_i,
-    input  logic                                 we_i,
-    input  logic  [    1:0]                      filter_i,
-    input  coef_t [  N-1:0]                      wdata_i,
-    input  logic                                 flip_i,
-    output logic                                 sel_o
+    input  logic              start_i,
+    input  logic              we_i,
+    input  logic  [      1:0] filter_i,
+    input  coef_t [    N-1:0] wdata_i,
+    input  logic              flip_i,
+    output logic              sel_o
 );
 
   coef_t [COPIES-1:0][3:0][N-1:0] coef;

@@ -126,7 +126,7 @@ def complex_of(pair):
 
 
 def spectrum_of(word, n):
-    """Bins of a spectrum port, element k holding the real part above the imaginary part."""
+    """Bins of a spectrum port (coef_t per bin)."""
     flat = unpack(word, 16, 2 * n)
     return flat[1::2], flat[0::2]
 
