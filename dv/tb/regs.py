@@ -65,6 +65,18 @@ SNAP_LAST = SNAP_CPR_LOCK
 TAP_BASE = 0x200
 TAP_WORDS = 60
 COEF_BASE = 0x400
+FD_TAP_BASE = 0x800
+FD_TAP_WORDS = 260
+FDEQ_CTRL = 0xC40
+FDEQ_CMA_LEN = 0xC44
+FDEQ_CONV = 0xC48
+FDEQ_RDE_LEN = 0xC4C
+FDEQ_CORR = 0xC50
+EQ_REGS = (EQ_CTRL, EQ_CMA_LEN, EQ_CONV, EQ_RDE_LEN, EQ_CORR)
+FDEQ_REGS = (FDEQ_CTRL, FDEQ_CMA_LEN, FDEQ_CONV, FDEQ_RDE_LEN, FDEQ_CORR)
+BUILD_EQ_FD = 1 << 24
+U_LOG2_MIN = 5  # FDEQ_CTRL.U_LOG2 is stored within 5 .. 8
+U_LOG2_MAX = 8
 
 # CTRL AND STATUS BITS
 COMMIT = 1 << 0
@@ -97,20 +109,24 @@ def fields(**values):
     return word
 
 
-def lat_pilot(p):
-    return -(-256 // p) + 6
+def lat_pilot(p, eq_fd=False):
+    return -(-256 // p) + 6 + int(bool(eq_fd))
 
 
-def latency(p):
-    return 10 + 40 + 10 + 2 + 10 + 8 + 37 + lat_pilot(p) + 6
+def latency(p, eq_fd=False):
+    return 10 + 40 + 10 + 2 + (40 if eq_fd else 10) + 8 + 37 + lat_pilot(p, eq_fd) + 6
 
 
 def frame_len(p):
     return 2 * p + 64
 
 
-def reset_values(p):
-    """Reset value and writable mask of every register but the coefficient window."""
+def reset_values(p, eq_fd=False):
+    """Reset value and writable mask of every register but the coefficient window.
+
+    In a frequency-domain build the FDEQ registers replace the EQ registers, which
+    then read zero and refuse writes.
+    """
     n = frame_len(p)
     small = p == 32
     rw = {
@@ -150,12 +166,31 @@ def reset_values(p):
     }
     ro = {
         ID: ID_VALUE,
-        BUILD: p | (n << 8),
-        LATENCY: latency(p),
+        BUILD: p | (n << 8) | (BUILD_EQ_FD if eq_fd else 0),
+        LATENCY: latency(p, eq_fd),
         STATUS: 0,
     }
     for addr in range(SNAP_FE_AGC, SNAP_LAST + 4, 4):
         ro[addr] = 0
     for k in range(TAP_WORDS):
         ro[TAP_BASE + 4 * k] = 0
+    if eq_fd:
+        for addr in EQ_REGS:
+            ro[addr] = 0
+            del rw[addr]
+        rw.update({
+            FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(12 if small else 13, 8),
+                               mu_dd=(12 if small else 13, 16), mu_rde=(13 if small else 14, 24)), 0x1F1F1FF3),
+            FDEQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
+            FDEQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
+            FDEQ_RDE_LEN: (256, 0xFFFF),
+            FDEQ_CORR: (32768, 0xFFFF),
+        })
     return rw, ro
+
+
+def other_equalizer(eq_fd):
+    """Registers and tap-window words of the equalizer that the build does not have."""
+    if eq_fd:
+        return list(EQ_REGS) + [TAP_BASE + 4 * k for k in range(TAP_WORDS)]
+    return list(FDEQ_REGS) + [FD_TAP_BASE + 4 * k for k in range(FD_TAP_WORDS)]
