@@ -62,7 +62,9 @@ lint-slang-%:
 # Tests with the same top and parameters share one Verilator build. The top's
 # model is compiled without C++ optimization: that takes a sixth of the CPU time
 # of -Os, and its few coverage runs take five times longer, which is far less.
-vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
+empty :=
+space := $(empty) $(empty)
+vkey = $($(1)_TOP)$(subst $(space),,$(subst =,,$(addprefix _,$($(1)_PARAMS))))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
 
 define verilator_build
 $(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
