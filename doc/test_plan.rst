@@ -855,6 +855,90 @@ on the model (see ``doc/targets.rst``). The register tests cover
 ``CPR_REOPEN`` through the register model in ``dv/tb/regs.py``: reset value,
 read and write with strobes, and ``test_regs_commit`` commits a new value.
 
+Frequency-domain equalizer builds
+---------------------------------
+
+The filter path and the coefficient banks of ``svl_fdeq`` are modelled bit
+for bit in ``dv/model/fdeq.py``, block by block, with the bank events of every
+cycle. The same file holds the floating-point 2x2 overlap-save reference on
+``numpy.fft``: frames of N = 2P + 64 samples, the four 65-tap filters
+zero-padded to N, and output j taken at the even frame sample 64 + 2j. It
+also generates random 65-tap filters (complex Gaussian taps under an
+exponential envelope, or a random rotation with a DGD of up to 20 samples)
+and EQ input signals in the 10-bit format. A tap given as an output gain of
+4.0 is the bank word 16384.
+
+``svl_fdeq_filt_tb`` joins ``svl_fdeq_filt`` and ``svl_fdeq_bank`` as the
+unit does, and ``test_fdeq_filt`` runs on it in both builds from a random
+start state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_random_bittrue``
+     - Gaussian, full-scale, low-level, QPSK and single-tone input, with X
+       and Y up to eight exponent steps apart, about 20% idle cycles and four
+       bank sets (filters, raw words at full scale and at small scale)
+       written in random filter order and flipped with their last write or
+       one cycle later. Every valid output block, ``side_o``, ``sel_o`` and
+       the spectra and exponents at the bin products equal the model.
+   * - ``test_idle_invariance``
+     - The same valid blocks without idles and with a quarter of the cycles
+       idle give bit-identical outputs, both equal to the model.
+   * - ``test_sqnr``
+     - SQNR of both outputs against the float reference with the float taps
+       of a random filter, at least 35 dB for each class.
+   * - ``test_flip_after_writes``
+     - Three sets, one written with gaps and a rewrite and flipped 9 cycles
+       after its last write. Bit-exact, ``sel_o`` toggles at the end of each
+       flip cycle, and every block, the first two after a flip included, lies
+       above 35 dB against the set that the flip rule puts in force, so no
+       write reaches the filter before its flip and no block mixes sets.
+   * - ``test_start_spike``
+     - From reset and after ``start_i`` (with a write and a flip in the same
+       cycle, which must be ignored, and a later flip to the other bank), the
+       output is 4 times the input's even samples 32 samples back, within
+       2 LSB.
+   * - ``test_reset_alone``
+     - After a reset with no traffic, ``sel_o`` is 0 and the first blocks, one
+       in the first cycle after reset, equal the model from the start state
+       with zero history.
+   * - ``test_reset_mid_traffic``
+     - A three-cycle reset during blocks, a bank write and a flip. No block
+       from before the reset leaves valid, and a block, a write and a flip in
+       the first cycle after reset take effect as the model has it.
+
+The CPR, pilot and register tests of the FD builds take ``EQ_FD=1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - checks
+   * - ``sim-cpr_fd``, ``sim-cpr_fd96``
+     - Marked blocks every 9 (or 11) blocks and a pair four cycles apart,
+       every error mode, QPSK and 16QAM, through commits. In the four cycles
+       after a marked block the errors of all P lanes, ``err_phase_o`` and
+       ``err_side_o`` equal the model, and ``err_side_o.valid`` is low in
+       every other cycle. Idles are placed in the first, second and third
+       error cycle of chosen marked blocks, and the same blocks without idles
+       return identical errors.
+   * - ``sim-pilot_fd``, ``sim-pilot_fd96``
+     - Y late or early by 1 to 12 symbols at S = 32, 48 and 64, tributaries
+       exchanged in half of the runs: every output equals the model at
+       ``lat_pilot(P) + 1``, both pilot grids coincide after lock and each
+       output carries its own tributary. A skew of 13 symbols stays
+       unaligned.
+   * - ``sim-regs_fd``, ``sim-regs_fd96``
+     - ``svl_regs`` with ``EQ_FD = 1``: ``BUILD`` and ``LATENCY``, FDEQ reset
+       values, fields and the U_LOG2 limits, ``pslverr_o`` on writes to the
+       15-tap registers and tap window (which read zero) and on the gap up to
+       FDEQ_CTRL, reads of the FD tap window from the snapshot, tap writes on
+       the tap port once each with the strobes merged, and the FDEQ settings
+       in ``cfg_o`` after a commit only.
+
 Cover points
 ------------
 
