@@ -178,14 +178,7 @@ def reset_values(p, eq_fd=False):
         for addr in EQ_REGS:
             ro[addr] = 0
             del rw[addr]
-        rw.update({
-            FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(12 if small else 13, 8),
-                               mu_dd=(12 if small else 13, 16), mu_rde=(13 if small else 14, 24)), 0x1F1F1FF3),
-            FDEQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
-            FDEQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
-            FDEQ_RDE_LEN: (256, 0xFFFF),
-            FDEQ_CORR: (32768, 0xFFFF),
-        })
+        rw.update(fd_reset_values(p))
     return rw, ro
 
 
@@ -194,3 +187,16 @@ def other_equalizer(eq_fd):
     if eq_fd:
         return list(EQ_REGS) + [TAP_BASE + 4 * k for k in range(TAP_WORDS)]
     return list(FDEQ_REGS) + [FD_TAP_BASE + 4 * k for k in range(FD_TAP_WORDS)]
+
+
+def fd_reset_values(p):
+    """Reset value and writable mask of the frequency-domain equalizer registers of an FD build."""
+    small = p == 32
+    return {
+        FDEQ_CTRL: (fields(freeze=(0, 0), dd_en=(1, 1), u_log2=(5, 4), mu_cma=(12 if small else 13, 8),
+                           mu_dd=(12 if small else 13, 16), mu_rde=(13 if small else 14, 24)), 0x1F1F1FF3),
+        FDEQ_CMA_LEN: (fields(x_only=(256, 0), joint=(256, 16)), 0xFFFFFFFF),
+        FDEQ_CONV: (fields(thresh=(4096, 0), count=(8, 16)), 0xFFFFFF),
+        FDEQ_RDE_LEN: (256, 0xFFFF),
+        FDEQ_CORR: (32768, 0xFFFF),
+    }
