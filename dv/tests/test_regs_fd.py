@@ -2,7 +2,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from tb import regs
@@ -64,9 +64,9 @@ class RegsEnv:
         return int(await self.apb.read(addr, error_expected=error))
 
     async def fdeq_cfg(self):
-        await ReadOnly()
-        word = unpack_struct(STRUCTS["cfg_t"], int(self.dut.cfg_o.value))["fdeq"]
+        """cfg_o.fdeq in the middle of the next cycle."""
         await FallingEdge(self.dut.clk_i)
+        word = unpack_struct(STRUCTS["cfg_t"], int(self.dut.cfg_o.value))["fdeq"]
         return unpack_struct(STRUCTS["cfg_fdeq_t"], word)
 
 
@@ -118,6 +118,7 @@ async def test_fd_access(dut):
         await env.write(regs.FDEQ_CTRL, value << 4)
         got = (await env.read(regs.FDEQ_CTRL) >> 4) & 0xF
         assert got == u_log2_stored(value), f"U_LOG2 written {value} reads {got}"
+    await env.write(regs.FDEQ_CTRL, rw[regs.FDEQ_CTRL][0])
 
     # the 15-tap registers and tap window refuse writes and keep reading zero
     for addr in regs.other_equalizer(True):
