@@ -188,3 +188,4 @@ async def test_fd_commit(dut):
             "conv_thresh": conv & 0xFFFF, "conv_count": conv >> 16, "corr_thresh": values[regs.FDEQ_CORR]}
     assert (ctrl >> 4) & 0xF == 7
     assert got == want, f"cfg_o.fdeq after the commit {got}, expected {want}"
+
