@@ -938,6 +938,46 @@ The CPR, pilot and register tests of the FD builds take ``EQ_FD=1``:
        FDEQ_CTRL, reads of the FD tap window from the snapshot, tap writes on
        the tap port once each with the strobes merged, and the FDEQ settings
        in ``cfg_o`` after a commit only.
+   * - ``sim-regs_other``
+     - ``svl_regs`` with ``EQ_FD = 0``: the FDEQ registers and the FD tap
+       window read zero and refuse writes, and no write reaches the tap port.
+
+These targets gave the following results on the simulator of record. The
+CPU time is that of the whole make target, elaboration included, on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - CPU time
+   * - ``sim-fdeq_filt``
+     - 7 of 7 pass. 115 blocks with 35 idles and four flips bit-exact with
+       spectra and select. SQNR 61.6 to 62.9 dB at RMS 128 (random filter on
+       Gaussian input and on QPSK with DGD, DGD filter on QPSK) and 50.0 dB
+       at RMS 32. Start-transform output equal to the delayed input (0 LSB
+       off)
+     - 20 s
+   * - ``sim-fdeq_filt96``
+     - 7 of 7 pass. 63 blocks with 17 idles bit-exact. SQNR 61.5 to 62.8 dB
+       at RMS 128 and 50.2 dB at RMS 32. Start-transform output 0 LSB off
+     - 49 s
+   * - ``sim-cpr_fd``
+     - 2 of 2 pass. 47 marked blocks bit-exact, idles in error cycles 1, 2
+       and 3, errors identical without them
+     - 15 s
+   * - ``sim-cpr_fd96``
+     - 2 of 2 pass. 22 marked blocks bit-exact, idles in error cycles 1 and
+       2
+     - 21 s
+   * - ``sim-pilot_fd``, ``sim-pilot_fd96``
+     - 2 of 2 pass in each build. Skews of +12, -12, +11, +7, -5 and +1
+       realigned, +13 and -13 left apart
+     - 10 s, 12 s
+   * - ``sim-regs_fd``, ``sim-regs_fd96``, ``sim-regs_other``
+     - 4 of 4, 4 of 4 and 1 of 1 pass
+     - 4 s to 5 s each
 
 Cover points
 ------------
