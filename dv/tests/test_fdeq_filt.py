@@ -440,8 +440,6 @@ async def test_reset_mid_traffic(dut):
     # accesses in the first cycle after reset: a block, a write of xy and a flip
     stim.valid[begin] = True
     re, im = fdeq.bank_words(fdeq.random_taps(rng, "random", gain=3.0), n)
-    stim.we[begin:begin + 4] = 0
-    stim.flip[begin:begin + 4] = 0
     stim.we[begin], stim.filt[begin], stim.flip[begin] = 1, 1, 1
     stim.wre[begin], stim.wim[begin] = re[1], im[1]
 
