@@ -19,3 +19,8 @@ lint_off -rule PINMISSING -file "*" -match "*missing pin: 'sum_tag_o'*"
 // A delay line of depth zero is a wire and keeps the clock port, so both
 // variants share one port list.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_pipe.sv" -match "*clk_i*"
+
+// An open transform section has no register and keeps its clock and enable
+// ports, so both variants share one port list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_fft_section.sv" -match "*clk_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_fft_section.sv" -match "*en_i*"

@@ -220,19 +220,22 @@ Register k holds block t in cycle t + k.
    * - forward transform, both polarizations
      - R2 to R19
      - R2 to R19
-   * - real products (bank copies read here), E, dx and dy
+   * - half products (bank copies read here), E, dx and dy
      - R20
      - R20
-   * - aligned sums, decimation and rounding
+   * - full products, aligned
      - R21
      - R21
+   * - sums, decimation and rounding
+     - R22
+     - R22
    * - block floating point (shift, shifted data)
-     - R22, R23
-     - R22, R23
+     - R23, R24
+     - R23, R24
    * - inverse transform of N/2 points, both outputs
-     - R24 to R34
-     - R24 to R39
-   * - output scaling and saturation
+     - R25 to R34
+     - R25 to R39
+   * - last inverse butterflies, output scaling and saturation
      - R35
      - R40
    * - delay
@@ -240,10 +243,13 @@ Register k holds block t in cycle t + k.
      - none
 
 Block t is multiplied in cycle t + 19, from the spectra in R19 and the bank
-copies of that cycle. The forward transform of N points takes 18 registers in
-both builds. The inverse of 64 points takes 11 and that of 128 points 16, so
-the small build pads its output by five registers and both builds meet
-``LAT_FDEQ`` = 40 exactly.
+copies of that cycle. Each real product is formed as two partial products,
+the high and the low byte of the data times the coefficient, which R21 adds
+before the alignment shift, so the result is the exact product. The forward
+transform of N points takes 18 registers in both builds. The last section of
+the inverse has no register of its own, so the inverse of 64 points takes 10
+registers and that of 128 points 15. The small build pads its output by five
+registers and both builds meet ``LAT_FDEQ`` = 40 exactly.
 
 The adaptation takes the spectra of a marked block from R19 (natural bin
 order, 16 bits, with Ex and Ey), together with the sideband of that register.

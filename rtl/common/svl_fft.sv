@@ -4,6 +4,7 @@ module svl_fft
 #(
     parameter int N = 128,
     parameter bit INVERSE = 1'b0,
+    parameter bit OPEN_LAST = 1'b0,  // last inverse section unregistered
     localparam int OUT_W = INVERSE ? ROT_W : DATA_W
 ) (
     input  logic                              clk_i,
@@ -31,7 +32,8 @@ module svl_fft
     svl_fft_section #(
         .N      (N),
         .GROUP  (N >> (2 * s)),
-        .INVERSE(INVERSE)
+        .INVERSE(INVERSE),
+        .OPEN   (OPEN_LAST && s == SECTIONS - 1)
     ) u_section (
         .clk_i (clk_i),
         .en_i  (en_i),
@@ -72,5 +74,6 @@ module svl_fft
   end
 
   `SVL_ASSERT_INIT(a_size, N == 64 || N == 128 || N == 256)
+  `SVL_ASSERT_INIT(a_open_last, !OPEN_LAST || INVERSE)
 
 endmodule

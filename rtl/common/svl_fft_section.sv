@@ -5,7 +5,8 @@ module svl_fft_section
     parameter int N = 128,
     parameter int GROUP = 128,
     parameter bit INVERSE = 1'b0,
-    localparam int LAT = (GROUP > 4) ? 3 : 1
+    parameter bit OPEN = 1'b0,  // butterflies left unregistered, for a group of 2 or 4
+    localparam int LAT = (GROUP > 4) ? 3 : (OPEN ? 0 : 1)
 ) (
     input  logic                              clk_i,
     input  logic                              en_i,    // holds every register when low
@@ -39,7 +40,7 @@ module svl_fft_section
 
   // BUTTERFLIES
   logic [N-1:0][1:0][BFLY_W-1:0] bfly_d;
-  logic [N-1:0][1:0][BFLY_W-1:0] bfly_q;
+  logic [N-1:0][1:0][BFLY_W-1:0] bfly;  // registered unless open
 
   if (GROUP == 2) begin : g_radix2
     always_comb begin
@@ -99,18 +100,26 @@ module svl_fft_section
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      bfly_q <= bfly_d;
+  if (LAT == 0) begin : g_open
+    assign bfly = bfly_d;
+  end else begin : g_hold
+    logic [N-1:0][1:0][BFLY_W-1:0] bfly_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        bfly_q <= bfly_d;
+      end
     end
+
+    assign bfly = bfly_q;
   end
 
   // ROTATION
-  if (LAT == 1) begin : g_plain
+  if (LAT <= 1) begin : g_plain
     always_comb begin
       for (int p = 0; p < N; p++) begin
         for (int c = 0; c < 2; c++) begin
-          data_o[p][c] = ROT_W'($signed(bfly_q[p][c]));
+          data_o[p][c] = ROT_W'($signed(bfly[p][c]));
         end
       end
     end
@@ -128,8 +137,8 @@ module svl_fft_section
           logic signed [PROD_W-1:0] im;
           logic signed [PROD_W-1:0] cosine;
           logic signed [PROD_W-1:0] sine;
-          re = PROD_W'($signed(bfly_q[p][1]));
-          im = PROD_W'($signed(bfly_q[p][0]));
+          re = PROD_W'($signed(bfly[p][1]));
+          im = PROD_W'($signed(bfly[p][0]));
           cosine = PROD_W'($signed(TW_COS[p]));
           sine = PROD_W'($signed(TW_SIN[p]));
           prod_q[p][0] <= re * cosine;
@@ -166,19 +175,24 @@ module svl_fft_section
   end
 
   // EXPONENT
-  logic [LAT-1:0][EXP_W-1:0] exp_q;
+  if (LAT == 0) begin : g_exp_open
+    assign exp_o = exp_i;
+  end else begin : g_exp_pipe
+    logic [LAT-1:0][EXP_W-1:0] exp_q;
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      exp_q[0] <= exp_i;
-      for (int i = 1; i < LAT; i++) begin
-        exp_q[i] <= exp_q[i-1];
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        exp_q[0] <= exp_i;
+        for (int i = 1; i < LAT; i++) begin
+          exp_q[i] <= exp_q[i-1];
+        end
       end
     end
+
+    assign exp_o = exp_q[LAT-1];
   end
 
-  assign exp_o = exp_q[LAT-1];
-
   `SVL_ASSERT_INIT(a_group, GROUP >= 2 && GROUP <= N && (N % GROUP) == 0)
+  `SVL_ASSERT_INIT(a_open, !OPEN || GROUP <= 4)
 
 endmodule

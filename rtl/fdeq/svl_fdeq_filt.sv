@@ -35,14 +35,19 @@ module svl_fdeq_filt
   localparam int LOG2_HALF = LOG2_N - 1;
   localparam int POLS = 2;
   localparam int LAT_FFT = fft_latency(N, 1'b0);
-  localparam int LAT_IFFT = fft_latency(HALF, 1'b1);
+  localparam int LAT_IFFT = fft_latency(HALF, 1'b1) - 1;  // last butterflies feed the output stage
   localparam int STAGE_SPEC = 1 + LAT_FFT;  // register holding the spectra
-  localparam int LAT_PROD = 2;
+  localparam int LAT_PROD = 3;
   localparam int LAT_BFP = 2;
   localparam int LAT_OUT = 1;
   localparam int LAT_PAD = LAT_FDEQ - STAGE_SPEC - LAT_PROD - LAT_BFP - LAT_IFFT - LAT_OUT;
   localparam int KEEP = HALF - P;  // first kept output of the inverse
   localparam int PRODUCT_W = 2 * DATA_W;
+  localparam int BYTE_W = DATA_W / 2;
+  localparam int HI_W = BYTE_W + TW_W;  // high byte of the data times a coefficient
+  localparam int LO_W = BYTE_W + 1 + TW_W;  // low byte, taken unsigned
+  localparam int ALIGN_GROUP = 16;  // bins per copy of the alignment shifts
+  localparam int ALIGN_COPIES = N / ALIGN_GROUP;
   localparam int SUM_W = PRODUCT_W + 3;  // eight products and the rounding constant
   localparam int DEC_W = DATA_W + 5;  // decimated bin after rounding
   localparam int ALIGN_W = 4;  // exponent difference, at most 12
@@ -137,47 +142,86 @@ module svl_fdeq_filt
   // EXPONENT ALIGNMENT
   // The polarization with the smaller exponent is shifted toward the larger.
   logic [EXP_W-1:0] exp_max;
-  logic [EXP_W-1:0] exp_max_q;
-  logic [EXP_W-1:0] exp_sum_q;
   logic [POLS-1:0][EXP_W-1:0] align;
-  logic [POLS-1:0][ALIGN_W-1:0] align_q;
+  logic [LAT_PROD-1:0][EXP_W-1:0] exp_q;
 
   assign exp_max  = (spectrum_exp[0] > spectrum_exp[1]) ? spectrum_exp[0] : spectrum_exp[1];
   assign align[0] = exp_max - spectrum_exp[0];
   assign align[1] = exp_max - spectrum_exp[1];
 
   always_ff @(posedge clk_i) begin
-    exp_max_q  <= exp_max;
-    align_q[0] <= ALIGN_W'(align[0]);
-    align_q[1] <= ALIGN_W'(align[1]);
-    exp_sum_q  <= exp_max_q;
+    exp_q[0] <= exp_max;
+    for (int i = 1; i < LAT_PROD; i++) begin
+      exp_q[i] <= exp_q[i-1];
+    end
+  end
+
+  // Each group of bins has its own copy of the shifts, kept apart in
+  // synthesis, because one register cannot drive every shifter in a cycle.
+  logic [ALIGN_COPIES-1:0][POLS-1:0][ALIGN_W-1:0] align_copy;
+
+  for (genvar g = 0; g < ALIGN_COPIES; g++) begin : g_align
+    (* keep *) logic [POLS-1:0][ALIGN_W-1:0] align_q;
+
+    always_ff @(posedge clk_i) begin
+      align_q[0] <= ALIGN_W'(align[0]);
+      align_q[1] <= ALIGN_W'(align[1]);
+    end
+
+    assign align_copy[g] = align_q;
   end
 
   // BIN PRODUCTS
   // Filter f = 2a + b takes input polarization b to output a. Product 0 is
-  // re*re, 1 im*im, 2 re*im and 3 im*re, data first.
-  logic [N-1:0][FILTERS-1:0][3:0][PRODUCT_W-1:0] product_q;
+  // re*re, 1 im*im, 2 re*im and 3 im*re, data first. Each product is formed
+  // as the high and the low byte of the data times the coefficient, and the
+  // two halves are added in the next stage, because a full 16 x 16 product
+  // behind the spectrum and bank registers does not fit one cycle.
+  logic [N-1:0][FILTERS-1:0][3:0][HI_W-1:0] hi_q;
+  logic [N-1:0][FILTERS-1:0][3:0][LO_W-1:0] lo_q;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N; k++) begin
       for (int f = 0; f < FILTERS; f++) begin
-        logic signed [DATA_W-1:0] data_re;
-        logic signed [DATA_W-1:0] data_im;
-        coef_t                    coef_re_data;
-        coef_t                    coef_im_data;
-        data_re = $signed(spectrum[f%POLS][k][1]);
-        data_im = $signed(spectrum[f%POLS][k][0]);
+        logic signed [HI_W-1:0] data_hi      [2];
+        logic signed [LO_W-1:0] data_lo      [2];
+        coef_t                  coef_re_data;
+        coef_t                  coef_im_data;
+        for (int c = 0; c < 2; c++) begin
+          data_hi[c] = HI_W'($signed(spectrum[f%POLS][k][c][DATA_W-1:BYTE_W]));
+          data_lo[c] = LO_W'($signed({1'b0, spectrum[f%POLS][k][c][BYTE_W-1:0]}));
+        end
         coef_re_data = coef_i[0][f][k];
         coef_im_data = coef_i[COPIES-1][f][k];
-        product_q[k][f][0] <= PRODUCT_W'(data_re) * PRODUCT_W'(coef_re_data.re);
-        product_q[k][f][1] <= PRODUCT_W'(data_im) * PRODUCT_W'(coef_im_data.im);
-        product_q[k][f][2] <= PRODUCT_W'(data_re) * PRODUCT_W'(coef_re_data.im);
-        product_q[k][f][3] <= PRODUCT_W'(data_im) * PRODUCT_W'(coef_im_data.re);
+        hi_q[k][f][0] <= data_hi[1] * HI_W'(coef_re_data.re);
+        hi_q[k][f][1] <= data_hi[0] * HI_W'(coef_im_data.im);
+        hi_q[k][f][2] <= data_hi[1] * HI_W'(coef_re_data.im);
+        hi_q[k][f][3] <= data_hi[0] * HI_W'(coef_im_data.re);
+        lo_q[k][f][0] <= data_lo[1] * LO_W'(coef_re_data.re);
+        lo_q[k][f][1] <= data_lo[0] * LO_W'(coef_im_data.im);
+        lo_q[k][f][2] <= data_lo[1] * LO_W'(coef_re_data.im);
+        lo_q[k][f][3] <= data_lo[0] * LO_W'(coef_im_data.re);
       end
     end
   end
 
-  // ALIGNED SUMS AND DECIMATION
+  // ALIGNED PRODUCTS
+  logic [N-1:0][FILTERS-1:0][3:0][PRODUCT_W-1:0] aligned_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N; k++) begin
+      for (int f = 0; f < FILTERS; f++) begin
+        for (int i = 0; i < 4; i++) begin
+          logic signed [PRODUCT_W-1:0] full;
+          full = (PRODUCT_W'($signed(hi_q[k][f][i])) <<< BYTE_W) +
+              PRODUCT_W'($signed(lo_q[k][f][i]));
+          aligned_q[k][f][i] <= full >>> align_copy[k/ALIGN_GROUP][f%POLS];
+        end
+      end
+    end
+  end
+
+  // SUMS AND DECIMATION
   // Bins k and k + N/2 are added before the one rounding, which gives the
   // even samples of the N-point inverse.
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (TW_FRAC - 1);
@@ -195,7 +239,7 @@ module svl_fdeq_filt
           for (int b = 0; b < POLS; b++) begin
             logic signed [PRODUCT_W-1:0] term[4];
             for (int i = 0; i < 4; i++) begin
-              term[i] = $signed(product_q[k+h*HALF][POLS*a+b][i]) >>> align_q[b];
+              term[i] = $signed(aligned_q[k+h*HALF][POLS*a+b][i]);
             end
             sum_re = sum_re + SUM_W'(term[0]) - SUM_W'(term[1]);
             sum_im = sum_im + SUM_W'(term[2]) + SUM_W'(term[3]);
@@ -223,14 +267,15 @@ module svl_fdeq_filt
         .clk_i (clk_i),
         .en_i  (1'b1),
         .data_i(dec_q[a]),
-        .exp_i (exp_sum_q),
+        .exp_i (exp_q[LAT_PROD-1]),
         .data_o(dec_points),
         .exp_o (dec_exp)
     );
 
     svl_fft #(
-        .N      (HALF),
-        .INVERSE(1'b1)
+        .N        (HALF),
+        .INVERSE  (1'b1),
+        .OPEN_LAST(1'b1)
     ) u_ifft (
         .clk_i (clk_i),
         .en_i  (1'b1),
@@ -240,9 +285,10 @@ module svl_fdeq_filt
         .exp_o (time_exp)
     );
 
-    // OUTPUT SCALING
-    // A negative shift only arises at very low input levels, and every
-    // nonzero value then saturates.
+    // LAST BUTTERFLIES AND OUTPUT SCALING
+    // The last inverse section is left open and its butterflies share this
+    // stage with the scaling. The shift turns left only at very low input
+    // levels.
     logic signed [  7:0] out_shift;
     sym_t        [P-1:0] out_d;
     sym_t        [P-1:0] out_q;
