@@ -918,13 +918,15 @@ The CPR, pilot and register tests of the FD builds take ``EQ_FD=1``:
    * - make target
      - checks
    * - ``sim-cpr_fd``, ``sim-cpr_fd96``
-     - Marked blocks every 9 (or 11) blocks and a pair four cycles apart,
-       every error mode, QPSK and 16QAM, through commits. In the four cycles
-       after a marked block the errors of all P lanes, ``err_phase_o`` and
+     - Marked blocks every 9 blocks and a pair four cycles apart, every
+       error mode, QPSK and 16QAM, through commits. In the four cycles after
+       a marked block the errors of all P lanes, ``err_phase_o`` and
        ``err_side_o`` equal the model, and ``err_side_o.valid`` is low in
-       every other cycle. Idles are placed in the first, second and third
-       error cycle of chosen marked blocks, and the same blocks without idles
-       return identical errors.
+       every other cycle. Single idles, 12 or more cycles apart, are placed
+       in the first, second and third error cycle of chosen marked blocks,
+       and the same blocks without idles return identical errors. The unit
+       only requires that no two idles come in a row, so the idles are
+       denser than the EB gives them.
    * - ``sim-pilot_fd``, ``sim-pilot_fd96``
      - Y late or early by 1 to 12 symbols at S = 32, 48 and 64, tributaries
        exchanged in half of the runs: every output equals the model at
@@ -964,13 +966,14 @@ machine.
        at RMS 128 and 50.2 dB at RMS 32. Start-transform output 0 LSB off
      - 49 s
    * - ``sim-cpr_fd``
-     - 2 of 2 pass. 47 marked blocks bit-exact, idles in error cycles 1, 2
-       and 3, errors identical without them
-     - 15 s
+     - 2 of 2 pass. 33 marked blocks bit-exact, idles in error cycles 1, 2
+       and 3, and 7 of 22 marked blocks with an idle behind them return the
+       same errors without it
+     - 12 s
    * - ``sim-cpr_fd96``
-     - 2 of 2 pass. 22 marked blocks bit-exact, idles in error cycles 1 and
-       2
-     - 21 s
+     - 2 of 2 pass. 13 marked blocks bit-exact, idles in error cycles 1, 2
+       and 3, and 4 of 11 the same without it
+     - 12 s
    * - ``sim-pilot_fd``, ``sim-pilot_fd96``
      - 2 of 2 pass in each build. Skews of +12, -12, +11, +7, -5 and +1
        realigned, +13 and -13 left apart

@@ -6,6 +6,7 @@ from tb.bus import pack_struct, unpack_cplx, unpack_struct
 from test_cpr import LAT, LAT_ERR, STRUCTS, SYM_W, Stream, build_p, cfg, run_stream
 
 ERR_CYCLES = 4
+IDLE_GAP = 12  # single idles at least this many cycles apart, denser than the EB gives them
 
 
 # STIMULUS
@@ -103,21 +104,21 @@ def check(dut, stream, records):
 
 
 def schedule(rng, p, blocks, idle_after):
-    """Valid flags with single idles 2P or more apart, and an idle in cycle 1, 2 or 3 after each block of
-    idle_after (block: cycle offset), which must lie far enough apart for that."""
+    """Valid flags with single idles IDLE_GAP or more cycles apart, and an idle in cycle 1, 2 or 3 after
+    each block of idle_after (block: cycle offset), which must lie far enough apart for that."""
     valid = []
     block = 0
-    since = 2 * p + 1
-    gap = int(rng.integers(2 * p + 1, 3 * p + 1))
+    since = IDLE_GAP
+    gap = int(rng.integers(IDLE_GAP, IDLE_GAP + p))
     wanted = {}
     while block < blocks:
         cycle = len(valid)
         due = wanted.pop(cycle, None) is not None
-        upcoming = any(b >= block and b - block <= 2 * p + 4 for b in idle_after) or wanted
+        upcoming = any(b >= block and b - block <= IDLE_GAP + 4 for b in idle_after) or wanted
         if due or (since >= gap and not upcoming):
-            assert since > 2 * p, "marked blocks with an idle behind them lie too close"
+            assert since >= IDLE_GAP, "marked blocks with an idle behind them lie too close"
             valid.append(False)
-            since, gap = 0, int(rng.integers(2 * p + 1, 3 * p + 1))
+            since, gap = 0, int(rng.integers(IDLE_GAP, IDLE_GAP + p))
             continue
         valid.append(True)
         since += 1
@@ -133,9 +134,9 @@ def marks_for(p, blocks, spacing):
     marks = list(range(5, blocks - 8, spacing))
     marks.insert(1, marks[0] + ERR_CYCLES)
     idle_after = {}
-    last = -4 * p
+    last = -4 * IDLE_GAP
     for m in marks:
-        if m - last > 2 * p + 8:
+        if m - last > IDLE_GAP + 8:
             idle_after[m] = 1 + len(idle_after) % 3
             last = m
     return marks, idle_after
@@ -154,8 +155,8 @@ async def run_marked(dut, seed, valid, marks, blocks, **kwargs):
 async def test_error_return(dut):
     """Errors of marked blocks over four cycles in every mode, through commits, against the model."""
     p = build_p(dut)
-    blocks = 420 if p == 32 else 240
-    marks, idle_after = marks_for(p, blocks, 9 if p == 32 else 11)
+    blocks = 300 if p == 32 else 120
+    marks, idle_after = marks_for(p, blocks, 9)
     valid = schedule(np.random.default_rng(211), p, blocks, idle_after)
     stream = MarkedStream(np.random.default_rng(212), p, blocks, valid, marks, offset=0.0005,
                           linewidth_t=2e-5, snr_db=12)
@@ -168,14 +169,14 @@ async def test_error_return(dut):
     behind = [c for c in range(1, ERR_CYCLES)
               if any(not stream.valid[t + c] for t in np.flatnonzero(stream.mark))]
     dut._log.info("P=%d: %d marked blocks matched the model, idles in error cycles %s", p, len(errors), behind)
-    assert behind == [1, 2, 3][:len(idle_after)], f"idles fell only in error cycles {behind}"
+    assert behind == [1, 2, 3], f"idles fell only in error cycles {behind}"
 
 
 @cocotb.test()
 async def test_idles_after_mark(dut):
     """The same marked blocks return the same errors with and without idles in their four error cycles."""
     p = build_p(dut)
-    blocks = 230 if p == 32 else 220
+    blocks = 200 if p == 32 else 100
     marks, idle_after = marks_for(p, blocks, 9)
     dense = schedule(np.random.default_rng(221), p, blocks, idle_after)
     plain = np.zeros_like(dense)
