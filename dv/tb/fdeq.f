@@ -1,0 +1,2 @@
+-f rtl/svl.f
+dv/tb/svl_fdeq_filt_tb.sv
