@@ -882,8 +882,10 @@ start state.
        and Y up to eight exponent steps apart, about 20% idle cycles and four
        bank sets (filters, raw words at full scale and at small scale)
        written in random filter order and flipped with their last write or
-       one cycle later. Every valid output block, ``side_o``, ``sel_o`` and
-       the spectra and exponents at the bin products equal the model.
+       one cycle later, then a start load after two writes of a fifth set
+       whose other writes and flip follow. Every valid output block,
+       ``side_o``, ``sel_o`` and the spectra and exponents at the bin
+       products equal the model.
    * - ``test_idle_invariance``
      - The same valid blocks without idles and with a quarter of the cycles
        idle give bit-identical outputs, both equal to the model.
@@ -955,14 +957,14 @@ machine.
      - result
      - CPU time
    * - ``sim-fdeq_filt``
-     - 7 of 7 pass. 115 blocks with 35 idles and four flips bit-exact with
-       spectra and select. SQNR 61.6 to 62.9 dB at RMS 128 (random filter on
+     - 7 of 7 pass. 115 blocks with 35 idles, five flips and a start load
+       bit-exact with spectra and select. SQNR 61.6 to 62.9 dB at RMS 128 (random filter on
        Gaussian input and on QPSK with DGD, DGD filter on QPSK) and 50.0 dB
        at RMS 32. Start-transform output equal to the delayed input (0 LSB
        off)
      - 20 s
    * - ``sim-fdeq_filt96``
-     - 7 of 7 pass. 63 blocks with 17 idles bit-exact. SQNR 61.5 to 62.8 dB
+     - 7 of 7 pass. 86 blocks with 34 idles bit-exact. SQNR 61.5 to 62.8 dB
        at RMS 128 and 50.2 dB at RMS 32. Start-transform output 0 LSB off
      - 49 s
    * - ``sim-cpr_fd``

@@ -217,7 +217,7 @@ async def test_random_bittrue(dut):
     p = build_p(dut)
     n = fdeq.frame_len(p)
     rng = np.random.default_rng(301)
-    cycles = 150 if p == 32 else 80
+    cycles = 150 if p == 32 else 120
     stim = Stimulus(p, cycles)
     stim.set_stream(mixed_signal(rng, p, cycles, 6 if p == 32 else 4))
     stim.valid = rng.random(cycles) > 0.2
@@ -238,12 +238,19 @@ async def test_random_bittrue(dut):
             stim.wre[at], stim.wim[at] = random_words(rng, n, 1 << 15)[0][0], 0
             at += 3
 
+    # a start load after two writes of a fifth set, whose remaining writes and flip follow
+    re, im = fdeq.bank_words(fdeq.random_taps(rng, "random", gain=2.0), n)
+    end = stim.write_bank(at, re, im, flip_at=at + 4)
+    stim.start[at + 2] = 1
+    assert end + SPEC + 2 < cycles
+
     await reset(dut)
     got = await drive(dut, stim)
     want = stim.model()
     blocks = compare(dut, got, want, stim)
     idles = int((~stim.valid[1:]).sum())
-    dut._log.info("P=%d: %d blocks with %d idles, 4 flips, bit-exact with spectra and select", p, blocks, idles)
+    dut._log.info("P=%d: %d blocks with %d idles, 5 flips and a start load, bit-exact with spectra and select",
+                  p, blocks, idles)
 
 
 @cocotb.test()
