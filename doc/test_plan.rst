@@ -642,6 +642,135 @@ These run outside CI, on the bit-true model unless stated.
    * - ``dpll-float``
      - the floating-point DPLL response and pull-in tables
 
+Frequency-domain equalizer builds
+---------------------------------
+
+The filter path and the coefficient banks of ``svl_fdeq`` are modelled bit
+for bit in ``dv/model/fdeq.py``, block by block, with the bank events of every
+cycle. The same file holds the floating-point 2x2 overlap-save reference on
+``numpy.fft``: frames of N = 2P + 64 samples, the four 65-tap filters
+zero-padded to N, and output j taken at the even frame sample 64 + 2j. It
+also generates random 65-tap filters (complex Gaussian taps under an
+exponential envelope, or a random rotation with a DGD of up to 20 samples)
+and EQ input signals in the 10-bit format. A tap given as an output gain of
+4.0 is the bank word 16384.
+
+``svl_fdeq_filt_tb`` joins ``svl_fdeq_filt`` and ``svl_fdeq_bank`` as the
+unit does, and ``test_fdeq_filt`` runs on it in both builds from a random
+start state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_random_bittrue``
+     - Gaussian, full-scale, low-level, QPSK and single-tone input, with X
+       and Y up to eight exponent steps apart, about 20% idle cycles and four
+       bank sets (filters, raw words at full scale and at small scale)
+       written in random filter order and flipped with their last write or
+       one cycle later, then a start load after two writes of a fifth set
+       whose other writes and flip follow. Every valid output block,
+       ``side_o``, ``sel_o`` and the spectra and exponents at the bin
+       products equal the model.
+   * - ``test_idle_invariance``
+     - The same valid blocks without idles and with a quarter of the cycles
+       idle give bit-identical outputs, both equal to the model.
+   * - ``test_sqnr``
+     - SQNR of both outputs against the float reference with the float taps
+       of a random filter, at least 35 dB for each class.
+   * - ``test_flip_after_writes``
+     - Three sets, one written with gaps and a rewrite and flipped 9 cycles
+       after its last write. Bit-exact, ``sel_o`` toggles at the end of each
+       flip cycle, and every block, the first two after a flip included, lies
+       above 35 dB against the set that the flip rule puts in force, so no
+       write reaches the filter before its flip and no block mixes sets.
+   * - ``test_start_spike``
+     - From reset and after ``start_i`` (with a write and a flip in the same
+       cycle, which must be ignored, and a later flip to the other bank), the
+       output is 4 times the input's even samples 32 samples back, within
+       2 LSB.
+   * - ``test_reset_alone``
+     - After a reset with no traffic, ``sel_o`` is 0 and the first blocks, one
+       in the first cycle after reset, equal the model from the start state
+       with zero history.
+   * - ``test_reset_mid_traffic``
+     - A three-cycle reset during blocks, a bank write and a flip. No block
+       from before the reset leaves valid, and a block, a write and a flip in
+       the first cycle after reset take effect as the model has it.
+
+The CPR, pilot and register tests of the FD builds take ``EQ_FD=1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - checks
+   * - ``sim-cpr_fd``, ``sim-cpr_fd96``
+     - Marked blocks every 9 blocks and a pair four cycles apart, every
+       error mode, QPSK and 16QAM, through commits. In the four cycles after
+       a marked block the errors of all P lanes, ``err_phase_o`` and
+       ``err_side_o`` equal the model, and ``err_side_o.valid`` is low in
+       every other cycle. Single idles, 12 or more cycles apart, are placed
+       in the first, second and third error cycle of chosen marked blocks,
+       and the same blocks without idles return identical errors. The unit
+       only requires that no two idles come in a row, so the idles are
+       denser than the EB gives them.
+   * - ``sim-pilot_fd``, ``sim-pilot_fd96``
+     - Y late or early by 1 to 12 symbols at S = 32, 48 and 64, tributaries
+       exchanged in half of the runs: every output equals the model at
+       ``lat_pilot(P) + 1``, both pilot grids coincide after lock and each
+       output carries its own tributary. A skew of 13 symbols stays
+       unaligned.
+   * - ``sim-regs_fd``, ``sim-regs_fd96``
+     - ``svl_regs`` with ``EQ_FD = 1``: ``BUILD`` and ``LATENCY``, FDEQ reset
+       values, fields and the U_LOG2 limits, ``pslverr_o`` on writes to the
+       15-tap registers and tap window (which read zero) and on the gap up to
+       FDEQ_CTRL, reads of the FD tap window from the snapshot, tap writes on
+       the tap port once each with the strobes merged, and the FDEQ settings
+       in ``cfg_o`` after a commit only.
+   * - ``sim-regs_other``
+     - ``svl_regs`` with ``EQ_FD = 0``: the FDEQ registers and the FD tap
+       window read zero and refuse writes, and no write reaches the tap port.
+
+These targets gave the following results on the simulator of record. The
+CPU time is that of the whole make target, elaboration included, on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - CPU time
+   * - ``sim-fdeq_filt``
+     - 7 of 7 pass. 115 blocks with 35 idles, five flips and a start load
+       bit-exact with spectra and select. SQNR 61.6 to 62.9 dB at RMS 128 (random filter on
+       Gaussian input and on QPSK with DGD, DGD filter on QPSK) and 50.0 dB
+       at RMS 32. Start-transform output equal to the delayed input (0 LSB
+       off)
+     - 20 s
+   * - ``sim-fdeq_filt96``
+     - 7 of 7 pass. 86 blocks with 34 idles bit-exact. SQNR 61.5 to 62.8 dB
+       at RMS 128 and 50.2 dB at RMS 32. Start-transform output 0 LSB off
+     - 49 s
+   * - ``sim-cpr_fd``
+     - 2 of 2 pass. 33 marked blocks bit-exact, idles in error cycles 1, 2
+       and 3, and 7 of 22 marked blocks with an idle behind them return the
+       same errors without it
+     - 12 s
+   * - ``sim-cpr_fd96``
+     - 2 of 2 pass. 13 marked blocks bit-exact, idles in error cycles 1, 2
+       and 3, and 4 of 11 the same without it
+     - 12 s
+   * - ``sim-pilot_fd``, ``sim-pilot_fd96``
+     - 2 of 2 pass in each build. Skews of +12, -12, +11, +7, -5 and +1
+       realigned, +13 and -13 left apart
+     - 10 s, 12 s
+   * - ``sim-regs_fd``, ``sim-regs_fd96``, ``sim-regs_other``
+     - 4 of 4, 4 of 4 and 1 of 1 pass
+     - 4 s to 5 s each
+
 Cover points
 ------------
 

@@ -27,3 +27,8 @@ lint_off -rule WIDTHCONCAT -file "*rtl/common/svl_ram_1r1w.sv" -match "*Replicat
 lint_off -rule UNUSEDPARAM -file "*rtl/svl_pkg.sv" -match "*'FD_*"
 lint_off -rule UNUSEDPARAM -file "*rtl/fdeq/svl_fdeq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/eq/svl_eq_pkg.sv"
+
+// An open transform section has no register and keeps its clock and enable
+// ports, so both variants share one port list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_fft_section.sv" -match "*clk_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/svl_fft_section.sv" -match "*en_i*"
