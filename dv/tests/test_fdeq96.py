@@ -1,0 +1,16 @@
+import cocotb
+
+from test_fdeq import bit_true, build_p, check_stat, start_up_scenario, summary
+
+
+@cocotb.test()
+async def test_start_up_bit_true_large(dut):
+    """The start-up sequence at P = 96 on fewer blocks, bit-exact with the model."""
+    p = build_p(dut)
+    assert p == 96, f"built with P = {p}"
+    sc = start_up_scenario(p, 700)
+    got, want, models = await bit_true(dut, sc)
+    check_stat(sc, got, models[-1])
+    marks, modes, pulses = summary(want)
+    dut._log.info("%d marked blocks, modes %s, %d centroid pulses", marks, modes, pulses)
+    assert marks >= 15 and pulses >= 2, "too few updates"
