@@ -56,8 +56,8 @@ def transform(re, im):
 
 
 def inverse(re, im):
-    """Unnormalized inverse by conjugation at both ends."""
-    out_re, out_im, exponent = transform(re, -np.asarray(im, dtype=np.int64))
+    """Unnormalized inverse by conjugation at both ends, the input one saturating to 16 bits."""
+    out_re, out_im, exponent = transform(re, np.minimum(-np.asarray(im, dtype=np.int64), 32767))
     return out_re, -out_im, exponent
 
 
@@ -280,7 +280,6 @@ class FdeqModel:
         self.centroid = (0, 0, 0)  # centroid_o, centroid_y_o, centroid_joint_o
         self.pulse = False
         self.flips = []  # (cycle, update step or None, bank check passed)
-        self.marks = []
         self.events = []
         self.cycle_now = 0
         self._restart()
@@ -299,6 +298,7 @@ class FdeqModel:
         self.updates = []
         self.err_re = np.zeros((2, self.p), dtype=np.int64)
         self.err_im = np.zeros((2, self.p), dtype=np.int64)
+        self.collect = set()  # cycles of the error cycles of marked blocks
         self.hold = False
         self.change_cycle = -1
         self.refresh = False
@@ -334,6 +334,14 @@ class FdeqModel:
                                        "usable": None}))
         self.pulse = False
 
+        # DISPERSION RING AT THE OUTPUT
+        if record["valid"]:
+            if self.filter_mod is None or record["epoch"] != self.filter_epoch:
+                self.filter_mod, self.filter_epoch = int(inp["mod"]), record["epoch"]
+            update = record.pop("update", None)
+            if update is not None:
+                update.disp = block_dispersion(record["x"], self.filter_mod)
+
         # FRAME AND FORWARD TRANSFORM
         frame = self._frame(inp["x"], inp["y"], inp["valid"])
         f_re = np.stack([frame[0], frame[2]])
@@ -353,13 +361,12 @@ class FdeqModel:
             out["mode"] = eq.PHASE_MODE[self.phase_in_force]
             (xr, xi), (yr, yi) = self._filter(block["spectra"])
             out["x"], out["y"] = (xr, xi), (yr, yi)
-            if self.filter_mod is None or block["epoch"] != self.filter_epoch:
-                self.filter_mod, self.filter_epoch = int(inp["mod"]), block["epoch"]
             changes = self._engine(c, block, out, inp)
         self.out[c + LAT - MULT_STAGE] = out
 
         # ERROR BUFFER
-        if inp["err_valid"]:
+        if inp["err_valid"] and c in self.collect:
+            self.collect.discard(c)
             lanes = slice(inp["err_phase"] * (self.p // 4), (inp["err_phase"] + 1) * (self.p // 4))
             for a, key in enumerate(("err_x", "err_y")):
                 self.err_re[a, lanes] = inp[key][0]
@@ -408,12 +415,14 @@ class FdeqModel:
         if slot == 0 and (self.mark_u is None or block["epoch"] != self.mark_epoch):
             self.mark_u = 1 << int(cfg_now["u_log2"])
             self.mark_epoch = block["epoch"]
-        if slot == S_MARK and (rnd_index % max(self.mark_u // ROUND, 1)) == 0 and not self.hold:
+        if (slot == S_MARK and (rnd_index % max(self.mark_u // ROUND, 1)) == 0 and not self.hold
+                and not inp["restart"]):
             out["mark"] = 1
-            update = Update(k, self.epoch, block["epoch"], self.phase_in_force, block["spectra"],
-                            block_dispersion(x_out, self.filter_mod), block_correlation(x_out, y_out, self.p))
+            update = Update(k, self.epoch, block["epoch"], self.phase_in_force, block["spectra"], None,
+                            block_correlation(x_out, y_out, self.p))
+            out["update"] = update
             self.updates.append(update)
-            self.marks.append(c)
+            self.collect.update(c + D_E - 4 + cc for cc in range(4))
             waiting = [u for u in self.updates if rnd_index - u.round <= 4]
             assert len(waiting) <= FIFO_DEPTH, "spectrum FIFO overflow"
 
@@ -436,11 +445,15 @@ class FdeqModel:
         u = passes.get(2)
         if u is not None and self.refresh_round == rnd_index:
             u = None
+        if u is not None and slot == PASS_TWO_WRITE and getattr(u, "action", None) is not None:
+            taps_write = (lambda: restart_x(self.taps, self.seq.restarts)) if u.action == "restart" else (
+                lambda: seed_y(self.taps))
+            changes.append(taps_write)
         if u is not None and u.epoch == epoch:
             if slot == 0:
-                changes += self._load_working(c, u, cfg_now)
+                self._load_working(c, u, cfg_now)
             cfg = self.work_cfg
-            if cfg is not None and cfg["freeze"]:
+            if u.epoch != self.epoch or cfg["freeze"]:
                 u.epoch = None
             elif slot in PASS_TWO_ACC:
                 f = PASS_TWO_ACC.index(slot)
@@ -452,19 +465,12 @@ class FdeqModel:
                     h = self.taps[name]
                     changes.append(lambda h=h, sr=sr, si=si: self._accumulate(h, sr, si))
             elif slot == PASS_TWO_DECIDE:
-                action = self.seq.decide(cfg, u.disp, u.match, self.p)
+                u.action = self.seq.decide(cfg, u.disp, u.match, self.p)
                 u.decided_phase = self.seq.phase
-                if action is not None:
+                if u.action is not None:
                     self._change(c)
                     u.epoch = self.epoch
-                    u.action = action
-                else:
-                    u.action = None
             elif slot == PASS_TWO_WRITE:
-                if u.action == "restart":
-                    changes.append(lambda: restart_x(self.taps, self.seq.restarts))
-                elif u.action is not None:
-                    changes.append(lambda: seed_y(self.taps))
                 changes.append(lambda u=u: setattr(u, "taps_after", copy_taps(self.taps)))
 
         # PASS THREE
@@ -494,13 +500,12 @@ class FdeqModel:
 
     def _load_working(self, c, u, cfg_now):
         if self.work_cfg is not None and u.block_epoch == self.work_epoch:
-            return []
+            return
         old_mod = None if self.work_cfg is None else self.work_cfg["mod"]
         self.work_cfg, self.work_epoch = cfg_now, u.block_epoch
         if old_mod is not None and old_mod != cfg_now["mod"]:
             self._change(c)
-            u.epoch = self.epoch
-        return []
+            self.refresh = True
 
     def _accumulate(self, h, sr, si):
         h[0] = sat(h[0] + sr, 16)

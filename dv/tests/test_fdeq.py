@@ -428,7 +428,7 @@ async def test_tap_access_during_update(dut):
     sc = Scenario(rng, p, cycles)
     sc.cfg = [fdeq_cfg(cma_x_updates=1000)] * cycles
     step_cycle = np.flatnonzero(sc.valid) + fa.MULT_STAGE
-    for rnd_index, slot in ((9, 8), (14, 15), (20, 24), (27, 3)):
+    for rnd_index, slot in ((9, 8), (14, 15), (20, 24), (27, 3), (33, 23)):
         c = int(step_cycle[rnd_index * fa.ROUND + slot])
         sc.tap_snap[c] = 1
         if slot != 24:
@@ -439,4 +439,4 @@ async def test_tap_access_during_update(dut):
     got, want, models = await bit_true(dut, sc)
     model = models[0]
     forced = [f for f in model.flips if f["update"] is None]
-    assert len(forced) >= 3, f"{len(forced)} refresh transforms after three tap writes"
+    assert len(forced) >= 4, f"{len(forced)} refresh transforms after four tap writes"
