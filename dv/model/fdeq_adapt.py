@@ -373,11 +373,12 @@ class FdeqModel:
                 self.err_im[a, lanes] = inp[key][1]
 
         # TAP ACCESS
+        addr = int(inp["tap_addr"])
+        self.rdata_next = self.snapshot[addr] if addr < TAP_WORDS else 0
         if inp["tap_snap"]:
             self.snapshot = tap_words(self.taps)
         for apply in changes:
             apply()
-        addr = int(inp["tap_addr"])
         if inp["tap_we"] and addr < TAP_WORDS:
             word = int(inp["tap_wdata"])
             re, im = word >> 16, word & 0xFFFF
@@ -387,7 +388,6 @@ class FdeqModel:
             self.taps[name][1][addr % TAPS] = im
             self._change(c)
             self.refresh = True
-        self.rdata_next = self.snapshot[addr] if addr < TAP_WORDS else 0
 
         # RESTART
         if inp["restart"]:
@@ -449,11 +449,16 @@ class FdeqModel:
             taps_write = (lambda: restart_x(self.taps, self.seq.restarts)) if u.action == "restart" else (
                 lambda: seed_y(self.taps))
             changes.append(taps_write)
-        if u is not None and u.epoch == epoch:
+            live = u.epoch == epoch
+            self._change(c)
+            if live:
+                u.epoch = self.epoch
+                changes.append(lambda u=u: setattr(u, "taps_after", copy_taps(self.taps)))
+        elif u is not None and u.epoch == epoch:
             if slot == 0:
                 self._load_working(c, u, cfg_now)
             cfg = self.work_cfg
-            if u.epoch != self.epoch or cfg["freeze"]:
+            if cfg["freeze"]:
                 u.epoch = None
             elif slot in PASS_TWO_ACC:
                 f = PASS_TWO_ACC.index(slot)
@@ -467,9 +472,6 @@ class FdeqModel:
             elif slot == PASS_TWO_DECIDE:
                 u.action = self.seq.decide(cfg, u.disp, u.match, self.p)
                 u.decided_phase = self.seq.phase
-                if u.action is not None:
-                    self._change(c)
-                    u.epoch = self.epoch
             elif slot == PASS_TWO_WRITE:
                 changes.append(lambda u=u: setattr(u, "taps_after", copy_taps(self.taps)))
 
@@ -489,7 +491,7 @@ class FdeqModel:
             inactive = 1 - self.sel
             changes.append(lambda b=inactive, f=f, wr=wr, wi=wi: self._bank_write(b, f, wr, wi))
         if live and slot == PASS_THREE_FLIP:
-            phase = self.seq.phase if forced or u is None or u.decided_phase is None else u.decided_phase
+            phase = self.phase_in_force if forced else u.decided_phase
             check = None
             if not forced and u is not None and u.taps_after is not None:
                 check = all(np.array_equal(u.taps_after[name][i], self.pass_three_taps[name][i])
@@ -505,7 +507,7 @@ class FdeqModel:
         self.work_cfg, self.work_epoch = cfg_now, u.block_epoch
         if old_mod is not None and old_mod != cfg_now["mod"]:
             self._change(c)
-            self.refresh = True
+            u.epoch = self.epoch
 
     def _accumulate(self, h, sr, si):
         h[0] = sat(h[0] + sr, 16)

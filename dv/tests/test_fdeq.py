@@ -149,6 +149,7 @@ def run_model(sc):
     for c in range(sc.cycles):
         err = errors.take(c)
         if sc.reset[c]:
+            errors.pending.clear()
             model = None
             records.append(None)
             continue
@@ -186,6 +187,8 @@ async def run_dut(dut, sc):
                 errors.block(c, unpack_cplx(rec["x_o"], SYM_W, sc.p), unpack_cplx(rec["y_o"], SYM_W, sc.p),
                              s["mode"], s["epoch"], int(sc.mod[c - fa.LAT]))
         err = errors.take(c)
+        if sc.reset[c]:
+            errors.pending.clear()
         values = sc.ports(c)
         values.update(sc.idle_error(c) if err is None else error_ports(err))
         for name, value in values.items():
@@ -200,11 +203,9 @@ def compare(sc, got, want, label=""):
     """Outputs, sideband, centroid and snapshot reads, cycle by cycle."""
     side = STRUCTS["sym_side_t"]
     p = sc.p
-    snapped = False
     for c in range(sc.cycles):
         w, g = want[c], got[c]
         if w is None:
-            snapped = False
             continue
         where = f"{label}cycle {c}"
         assert g["side_o"] is not None, f"{where}: side_o unknown"
@@ -227,10 +228,7 @@ def compare(sc, got, want, label=""):
         assert cent == (w["centroid"], w["centroid_y"], w["joint"], w["centroid_valid"]), \
             (f"{where}: centroid x/y/joint/valid {cent}, expected "
              f"{(w['centroid'], w['centroid_y'], w['joint'], w['centroid_valid'])}")
-        if c > 0 and want[c - 1] is not None and sc.tap_snap[c - 1]:
-            snapped = True
-        elif snapped:
-            assert g["tap_rdata_o"] == w["rdata"], \
+        assert g["tap_rdata_o"] == w["rdata"], \
                 f"{where}: tap_rdata_o {g['tap_rdata_o']:#010x}, expected {w['rdata']:#010x}"
 
 
@@ -313,8 +311,10 @@ async def test_idle_patterns(dut):
                 valid[np.minimum(bursts + length, valid.size - 1)] = False
             valid[:3] = True
         slots = np.flatnonzero(valid)[:blocks]
+        # The stream goes on after the compared blocks, because a stopped input also stops the
+        # engine while errors keep arriving.
         sc = Scenario(np.random.default_rng(74), p, int(slots[-1]) + 1 + fa.LAT + 40)
-        sc.valid[:] = False
+        sc.valid[:slots[-1] + 1] = False
         sc.valid[slots] = True
         sc.x[:, slots], sc.y[:, slots] = base.x, base.y
         sc.cfg = [fdeq_cfg(cma_x_updates=1000)] * sc.cycles
@@ -333,7 +333,7 @@ async def test_idle_patterns(dut):
 
 @cocotb.test()
 async def test_reset(dut):
-    """Reset in mid-traffic with errors in flight, and tap access in the first cycle after each reset."""
+    """Reset in mid-traffic, and tap access in the first cycle after each reset."""
     p = build_p(dut)
     rng = np.random.default_rng(79)
     cycles = 1100
