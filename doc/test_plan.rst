@@ -855,6 +855,52 @@ on the model (see ``doc/targets.rst``). The register tests cover
 ``CPR_REOPEN`` through the register model in ``dv/tb/regs.py``: reset value,
 read and write with strobes, and ``test_regs_commit`` commits a new value.
 
+Frequency-domain equalizer
+--------------------------
+
+``dv/model/fdeq_adapt.py`` models the adaptation of ``svl_fdeq`` step by
+step (marking, spectrum FIFO, error buffer, the three engine passes with the
+transform of ``svl_cd``, the update epoch, refresh and hold, restart, the
+start-up sequence, centroid and tap access) and joins it with the filter path
+of ``dv/model/fdeq.py`` in one cycle model of the unit. The testbench returns
+the errors of every marked block as ``svl_cpr`` would with no carrier phase,
+from the unit's own outputs, in output cycle + 46 + c for error cycle c. In
+every other cycle the error lanes carry random values with the valid low.
+Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
+``side_o`` (valid, epoch, mode, usable, mark), the four centroid ports and
+``tap_rdata_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - checks
+   * - ``sim-fdeq``
+     - The model's own checks against direct computation: the gradient of
+       every lag against ``sum_j e(j) conj(x(64 + 2j - m))`` (within 2^-6 of
+       the peak and 40 dB, against 0 dB for a wrong exponent, lag or
+       conjugate), the step against that sum over 2^(s+2), impulses at lags
+       65 to N-1 that leave every tap alone, pass three of the start taps
+       equal to the start transform word for word, and pass three against
+       numpy's DFT, for N = 128 and 256. Then on the RTL: the start-up
+       sequence with X restarts, the Y seed, a re-seed and DD-LMS; the same
+       900 blocks at U = 32 with no idles, one idle in 40 and one in 9 with
+       bursts of three, with identical outputs and every bank flipped by the
+       update whose taps it holds; reset in mid-traffic with a tap write and
+       a snapshot in the first cycle after each reset; a restart after DD-LMS
+       (every block up to the next flip equals the start-tap filter of
+       ``dv/model/fdeq.py``) and a restart held for 12 cycles; commits of U
+       and of the modulation in mid-round (QPSK to 16QAM and back through
+       RDE); snapshots and tap writes in slots 3, 8, 15 and 23 and a snapshot
+       in slot 24.
+   * - ``sim-fdeq96``
+     - The start-up sequence at P = 96 on 700 cycles.
+   * - ``sim-fdeq_converge`` (long)
+     - Closed loop from the spike, 8000 cycles at P = 32, DGD of 2.5 and 7.5
+       symbols rotated by 0.5 rad, bit-exact with the model. Each output must
+       correlate 0.95 or more with its own transmitted polarization at a
+       decision SNR of 18 dB or more, with the sequence in DD-LMS.
+
 Cover points
 ------------
 

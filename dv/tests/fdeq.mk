@@ -5,3 +5,9 @@ fdeq_PARAMS := P=32
 fdeq96_TOP := svl_fdeq
 fdeq96_MODULE := test_fdeq96
 fdeq96_PARAMS := P=96
+
+# Closed-loop convergence from the spike at two DGDs, kept out of the CI test set
+LONG_TESTS += fdeq_converge
+fdeq_converge_TOP := svl_fdeq
+fdeq_converge_MODULE := test_fdeq_converge
+fdeq_converge_PARAMS := P=32
