@@ -981,9 +981,11 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
      - The start-up sequence at P = 96 on 700 cycles.
    * - ``sim-fdeq_converge`` (long)
      - Closed loop from the spike, 8000 cycles at P = 32, DGD of 2.5 and 7.5
-       symbols rotated by 0.5 rad, bit-exact with the model. Each output must
-       correlate 0.95 or more with its own transmitted polarization at a
-       decision SNR of 18 dB or more, with the sequence in DD-LMS.
+       symbols rotated by 0.5 rad, bit-exact with the model, then a relock.
+       Each output must correlate 0.95 or more with its own transmitted
+       polarization at a decision SNR of 18 dB or more, with the sequence in
+       DD-LMS, and the blocks after the relock must equal the start-tap
+       filter.
 
 Cover points
 ------------

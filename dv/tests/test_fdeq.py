@@ -363,16 +363,21 @@ async def test_relock(dut):
     got, want, models = await bit_true(dut, sc)
     assert fa.ERR_DD in {w["mode"] for w in want[:first] if w is not None and w["valid"]}, "no DD-LMS before relock"
 
-    # Blocks multiplied after the restart and before the next flip see the start transform
+    checked = check_start_filter(sc, got, models[0], first)
+    assert checked > 50, f"only {checked} blocks after the restart"
+
+
+def check_start_filter(sc, got, model, first):
+    """Blocks multiplied after the restart in cycle `first` and up to the next flip see the start transform."""
+    p = sc.p
     n = fa.frame_len(p)
     bank_re, bank_im = fa.start_transform(n)
-    flips = [f["cycle"] for f in models[0].flips if f["cycle"] > first]
+    flips = [f["cycle"] for f in model.flips if f["cycle"] > first]
     end = flips[0] if flips else sc.cycles
     checked = 0
     for c in range(first + 1, min(end + 1, sc.cycles - fa.LAT + fa.MULT_STAGE)):
         t = c - fa.MULT_STAGE
-        w = want[t + fa.LAT]
-        if not w["valid"]:
+        if not sc.valid[t]:
             continue
         frames = frames_of(sc, t)
         bins_re, bins_im, exponent = fdeq.spectra(frames[0], frames[1])
@@ -383,7 +388,7 @@ async def test_relock(dut):
             assert np.array_equal(re, re_want[0]) and np.array_equal(im, im_want[0]), \
                 f"{name} of the block of cycle {t} not filtered by the start taps"
         checked += 1
-    assert checked > 50, f"only {checked} blocks after the restart"
+    return checked
 
 
 def frames_of(sc, t):

@@ -3,7 +3,7 @@ import numpy as np
 
 from model import chain, fdeq
 from model import fdeq_adapt as fa
-from test_fdeq import Scenario, bit_true, build_p, fdeq_cfg
+from test_fdeq import Scenario, bit_true, build_p, check_start_filter, fdeq_cfg
 
 SMP_W = 10
 
@@ -53,17 +53,21 @@ def quality(want, sym, p, blocks=300):
 
 
 async def converge(dut, dgd, angle, seed):
+    """Converge for 8000 cycles, then relock and run on from the spike."""
     p = build_p(dut)
-    sc, sym = dgd_scenario(p, 8000, dgd, angle, seed)
+    relock = 8000
+    sc, sym = dgd_scenario(p, relock + 400, dgd, angle, seed)
+    sc.restart[relock] = 1
     got, want, models = await bit_true(dut, sc)
     model = models[-1]
-    (cx, px, lx, sx), (cy, py, ly, sy) = quality(want, sym, p)
-    dut._log.info("DGD %.1f samples, rotation %.2f rad: X %.4f pol %d lag %d %.1f dB, Y %.4f pol %d lag %d %.1f dB, "
-                  "phase %d, centroids %d %d", dgd, angle, cx, px, lx, sx, cy, py, ly, sy, model.phase_in_force,
-                  model.centroid[0], model.centroid[1])
-    assert model.phase_in_force == fa.PHASE_DD, "sequence did not reach DD-LMS"
+    (cx, px, lx, sx), (cy, py, ly, sy) = quality(want[:relock], sym, p)
+    phase = max(w["mode"] for w in want[relock - 200:relock] if w is not None and w["valid"])
+    dut._log.info("DGD %.1f samples, rotation %.2f rad: X %.4f pol %d lag %d %.1f dB, Y %.4f pol %d lag %d %.1f dB",
+                  dgd, angle, cx, px, lx, sx, cy, py, ly, sy)
+    assert phase == fa.ERR_DD, "sequence did not reach DD-LMS"
     assert min(cx, cy) >= MIN_CORR and px != py, "outputs not separated onto both polarizations"
     assert min(sx, sy) >= MIN_SNR_DB, f"decision SNR {min(sx, sy):.1f} dB"
+    assert check_start_filter(sc, got, model, relock) > 50, "too few blocks checked after the relock"
 
 
 @cocotb.test()
