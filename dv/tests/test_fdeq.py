@@ -263,13 +263,27 @@ async def bit_true(dut, sc, label=""):
 
 
 # SCENARIOS
-def start_up_scenario(p, cycles, seed=71):
+def start_up_scenario(p, cycles, seed=71, passing=None, no_reseed=None):
+    """X restarts until the dispersion test passes from cycle `passing` on, then re-seeds until `no_reseed`."""
     rng = np.random.default_rng(seed)
     sc = Scenario(rng, p, cycles, idle_every=70)
     sc.cfg = [fdeq_cfg(cma_x_updates=2, conv_count=2, conv_thresh=0)] * cycles
-    sc.commit(cycles * 30 // 100, conv_thresh=65535, cma_xy_updates=2, corr_thresh=1)
-    sc.commit(cycles * 55 // 100, corr_thresh=0)
+    sc.commit(passing or cycles * 30 // 100, conv_thresh=65535, cma_xy_updates=2, corr_thresh=1)
+    sc.commit(no_reseed or cycles * 55 // 100, corr_thresh=0)
     sc.tap_snap[rng.integers(0, cycles, cycles // 40)] = 1
+    return sc
+
+
+DD_OFF = 1230
+FREEZE = (1450, 1800)
+
+
+def start_up_freeze_scenario(p, cycles, seed=71):
+    """The start-up scenario, then DD-LMS turned off and on again around a frozen stretch."""
+    sc = start_up_scenario(p, cycles, seed, passing=450, no_reseed=825)
+    sc.commit(DD_OFF, dd_en=0)
+    sc.commit(FREEZE[0], freeze=1)
+    sc.commit(FREEZE[1], freeze=0, dd_en=1)
     return sc
 
 
@@ -283,15 +297,20 @@ async def test_model_self_checks(dut):
 async def test_start_up_bit_true(dut):
     """X restarts, the Y seed, a re-seed and DD-LMS with the errors formed from the outputs, bit-exact."""
     p = build_p(dut)
-    sc = start_up_scenario(p, 1500 if p == 32 else 700)
+    cycles = 2100
+    sc = start_up_freeze_scenario(p, cycles)
     got, want, models = await bit_true(dut, sc)
     check_stat(sc, got, models[-1])
     marks, modes, pulses = summary(want)
+    model = models[-1]
     dut._log.info("%d marked blocks, modes %s, %d centroid pulses, %d X restarts, %d re-seeds", marks, modes, pulses,
-                  models[-1].seq.restarts, models[-1].seq.reseeds)
-    if p == 32:
-        assert fa.ERR_DD in modes and models[-1].seq.restarts >= 1 and models[-1].seq.reseeds >= 1, \
-            "start-up sequence not covered"
+                  model.seq.restarts, model.seq.reseeds)
+    assert fa.ERR_DD in modes and model.seq.restarts >= 1 and model.seq.reseeds >= 1, "start-up sequence not covered"
+    frozen = range(FREEZE[0] + 230, FREEZE[1])
+    assert not any(f["cycle"] in frozen for f in model.flips), "an update was put in force while frozen"
+    modes_after = [w["mode"] for w in want[DD_OFF + 260:FREEZE[1]] if w and w["valid"]]
+    assert modes_after and fa.ERR_DD not in modes_after, "DD-LMS not left with dd_en clear"
+    assert fa.ERR_DD in {w["mode"] for w in want[-100:] if w and w["valid"]}, "DD-LMS not resumed"
 
 
 @cocotb.test()
