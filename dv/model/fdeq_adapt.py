@@ -279,8 +279,7 @@ class FdeqModel:
         self.rdata = 0
         self.centroid = (0, 0, 0)  # centroid_o, centroid_y_o, centroid_joint_o
         self.pulse = False
-        self.flips = []  # (cycle, update step or None, bank check passed)
-        self.events = []
+        self.flips = []  # cycle, update step (None for a refresh), bank check, phase
         self.cycle_now = 0
         self._restart()
 
@@ -406,7 +405,7 @@ class FdeqModel:
         """One step: marking and the actions of every pass in this slot. Returns the end-of-cycle writes."""
         k = self.step
         self.step += 1
-        slot, rnd_index = k % ROUND, k // ROUND
+        slot, round_index = k % ROUND, k // ROUND
         cfg_now = dict(inp["cfg"], mod=int(inp["mod"]))
         changes = []
         x_out, y_out = out["x"], out["y"]
@@ -415,7 +414,7 @@ class FdeqModel:
         if slot == 0 and (self.mark_u is None or block["epoch"] != self.mark_epoch):
             self.mark_u = 1 << int(cfg_now["u_log2"])
             self.mark_epoch = block["epoch"]
-        if (slot == S_MARK and (rnd_index % max(self.mark_u // ROUND, 1)) == 0 and not self.hold
+        if (slot == S_MARK and (round_index % max(self.mark_u // ROUND, 1)) == 0 and not self.hold
                 and not inp["restart"]):
             out["mark"] = 1
             update = Update(k, self.epoch, block["epoch"], self.phase_in_force, block["spectra"], None,
@@ -423,16 +422,16 @@ class FdeqModel:
             out["update"] = update
             self.updates.append(update)
             self.collect.update(c + D_E - 4 + cc for cc in range(4))
-            waiting = [u for u in self.updates if rnd_index - u.round <= 4]
+            waiting = [u for u in self.updates if round_index - u.round <= 4]
             assert len(waiting) <= FIFO_DEPTH, "spectrum FIFO overflow"
 
         # REFRESH REQUEST
         if slot == 0 and self.refresh:
             self.refresh = False
-            self.refresh_round = rnd_index
+            self.refresh_round = round_index
 
-        self.updates = [u for u in self.updates if rnd_index - u.round <= 5]
-        passes = {rnd_index - u.round - 2: u for u in self.updates}
+        self.updates = [u for u in self.updates if round_index - u.round <= 5]
+        passes = {round_index - u.round - 2: u for u in self.updates}
         epoch = self.epoch
 
         # PASS ONE
@@ -443,7 +442,7 @@ class FdeqModel:
 
         # PASS TWO
         u = passes.get(2)
-        if u is not None and self.refresh_round == rnd_index:
+        if u is not None and self.refresh_round == round_index:
             u = None
         if u is not None and slot == PASS_TWO_WRITE and getattr(u, "action", None) is not None:
             taps_write = (lambda: restart_x(self.taps, self.seq.restarts)) if u.action == "restart" else (
@@ -477,13 +476,13 @@ class FdeqModel:
 
         # PASS THREE
         u = passes.get(3)
-        forced = self.refresh_round == rnd_index
+        forced = self.refresh_round == round_index
         live = forced or (u is not None and u.epoch == epoch)
         if slot in PASS_THREE_READ:
             f = PASS_THREE_READ.index(slot)
             if f == 0:
                 self.pass_three_taps = {}
-                self.read_cycle[rnd_index] = c
+                self.read_cycle[round_index] = c
             self.pass_three_taps[FILTERS[f]] = [v.copy() for v in self.taps[FILTERS[f]]]
         if live and slot in PASS_THREE_WRITE:
             f = PASS_THREE_WRITE.index(slot)

@@ -452,8 +452,8 @@ async def test_tap_access_during_update(dut):
     sc = Scenario(rng, p, cycles)
     sc.cfg = [fdeq_cfg(cma_x_updates=1000)] * cycles
     step_cycle = np.flatnonzero(sc.valid) + fa.MULT_STAGE
-    for rnd_index, slot in ((9, 8), (14, 15), (20, 24), (27, 3), (33, 23)):
-        c = int(step_cycle[rnd_index * fa.ROUND + slot])
+    for round_index, slot in ((9, 8), (14, 15), (20, 24), (27, 3), (33, 23)):
+        c = int(step_cycle[round_index * fa.ROUND + slot])
         sc.tap_snap[c] = 1
         if slot != 24:
             re, im = rng.integers(-2000, 2000, 2)
