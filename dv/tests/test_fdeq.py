@@ -320,9 +320,11 @@ async def test_idle_patterns(dut):
     blocks = 900
     runs = []
     base = Scenario(np.random.default_rng(73), p, blocks, dgd=3)
-    for idle_every in (None, 40, 9):
+    for idle_every in (None, 40, 9, "slots"):
         valid = np.ones(blocks * 2, dtype=bool)
-        if idle_every:
+        if idle_every == "slots":
+            valid = slot_idles(blocks, (0, 1, 18, 24, 25, 26, 27, 30, 31))
+        elif idle_every:
             pick = np.random.default_rng(idle_every)
             valid = pick.random(blocks * 2) >= 1 / idle_every
             bursts = np.flatnonzero(~valid)[::5]
@@ -344,10 +346,37 @@ async def test_idle_patterns(dut):
         marks = sum(1 for w in want if w is not None and w["valid"] and w["mark"])
         assert marks >= blocks // fa.ROUND - 1, f"{marks} marked blocks in {blocks}"
         runs.append(outs[:blocks])
-        dut._log.info("idles 1 in %s: %d blocks, %d updates in force", idle_every, len(outs), len(flips))
+        delays = loop_delays(sc, got)
+        assert delays and set(delays) == {fa.D_E + 3 * fa.ROUND}, f"loop delays {sorted(set(delays))} in steps"
+        dut._log.info("idles 1 in %s: %d blocks, %d updates in force, loop delay %d steps", idle_every, len(outs),
+                      len(flips), delays[0])
     for other in runs[1:]:
         count = min(len(other), len(runs[0]))
         assert other[:count] == runs[0][:count], "outputs depend on the idle pattern"
+
+
+def slot_idles(blocks, slots):
+    """Valid pattern with one idle after every step of the given slots, in every other round."""
+    valid = []
+    for k in range(blocks):
+        valid.append(True)
+        if k % fa.ROUND in slots and (k // fa.ROUND) % 2:
+            valid.append(False)
+    return np.array(valid + [True] * blocks, dtype=bool)
+
+
+def loop_delays(sc, got):
+    """Steps from each marked block to the first step after its centroid pulse, from the unit's ports alone."""
+    side = STRUCTS["sym_side_t"]
+    steps = np.concatenate([[0], np.cumsum(np.concatenate([np.zeros(fa.MULT_STAGE, dtype=bool), sc.valid]))])
+    marks, pulses = [], []
+    for c, g in enumerate(got):
+        s = unpack_struct(side, g["side_o"])
+        if c >= fa.LAT and s["valid"] and s["mark"]:
+            marks.append(steps[c - (fa.LAT - fa.MULT_STAGE)])  # steps before the marked one
+        if g["centroid_valid_o"]:
+            pulses.append(steps[c])  # steps up to the flip in the cycle before
+    return [pulse - mark for mark, pulse in zip(marks, pulses)]
 
 
 @cocotb.test()
@@ -355,7 +384,7 @@ async def test_reset(dut):
     """Reset in mid-traffic, and tap access in the first cycle after each reset."""
     p = build_p(dut)
     rng = np.random.default_rng(79)
-    cycles = 1100
+    cycles = 1200
     sc = Scenario(rng, p, cycles, idle_every=60)
     sc.tap_we[0], sc.tap_addr[0], sc.tap_wdata[0] = 1, fa.TAPS + 30, (1200 << 16) | (0xFFFF & -800)
     sc.tap_snap[0] = 1
@@ -365,8 +394,15 @@ async def test_reset(dut):
     sc.tap_snap[after], sc.tap_we[after] = 1, 1
     sc.tap_addr[after], sc.tap_wdata[after] = 3 * fa.TAPS + 31, (900 << 16) | 700
     sc.tap_snap[after + 200] = 1
+
+    # Reset alone: the input stops, reset comes two cycles later, and blocks come back after 60 cycles
+    quiet = 900
+    sc.valid[quiet:quiet + 65] = False
+    sc.reset[quiet + 2:quiet + 5] = True
+    sc.tap_snap[quiet + 5], sc.tap_addr[quiet + 5] = 1, fa.TAPS + 30
+    sc.tap_addr[quiet + 6] = 3 * fa.TAPS + 31
     got, want, models = await bit_true(dut, sc)
-    assert len(models) == 2 and models[1].flips, "no update after the mid-traffic reset"
+    assert len(models) == 3 and models[1].flips, "no update after the mid-traffic reset"
 
 
 @cocotb.test()
