@@ -966,17 +966,21 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        conjugate), the step against that sum over 2^(s+2), impulses at lags
        65 to N-1 that leave every tap alone, pass three of the start taps
        equal to the start transform word for word, and pass three against
-       numpy's DFT, for N = 128 and 256. Then on the RTL: the start-up
-       sequence with X restarts, the Y seed, a re-seed and DD-LMS; the same
-       900 blocks at U = 32 with no idles, one idle in 40 and one in 9 with
-       bursts of three, with identical outputs and every bank flipped by the
-       update whose taps it holds; reset in mid-traffic with a tap write and
-       a snapshot in the first cycle after each reset; a restart after DD-LMS
-       (every block up to the next flip equals the start-tap filter of
-       ``dv/model/fdeq.py``) and a restart held for 12 cycles; commits of U
-       and of the modulation in mid-round (QPSK to 16QAM and back through
-       RDE); snapshots and tap writes in slots 3, 8, 15 and 23 and a snapshot
-       in slot 24.
+       numpy's DFT, for N = 128 and 256. Then on the RTL, from a random
+       start state: the start-up sequence with X restarts, the Y seed, a
+       re-seed, DD-LMS, DD-LMS turned off and on, and a frozen stretch in
+       which no update comes into force; the same 900 blocks at U = 32 with
+       no idles, one idle in 40, one in 9 with bursts of three, and one idle
+       after slots 0, 1, 18, 24 to 27, 30 and 31, with identical outputs,
+       every bank flipped by the update whose taps it holds, and a loop delay
+       of 167 steps from each marked block to the first step after its
+       centroid pulse, counted at the ports; a reset in mid-traffic and a
+       reset with the input stopped, with a tap write and a snapshot in the
+       first cycle after each reset; a restart after DD-LMS (every block up
+       to the next flip equals the start-tap filter of ``dv/model/fdeq.py``)
+       and a restart held for 12 cycles; commits of U and of the modulation
+       in mid-round (QPSK to 16QAM and back through RDE); snapshots and tap
+       writes in slots 3, 8, 15 and 23 and a snapshot in slot 24.
    * - ``sim-fdeq96``
      - The start-up sequence at P = 96 on 700 cycles.
    * - ``sim-fdeq_converge`` (long)
@@ -986,6 +990,28 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        polarization at a decision SNR of 18 dB or more, with the sequence in
        DD-LMS, and the blocks after the relock must equal the start-tap
        filter.
+
+The runs on the simulator of record gave these results on the small build
+(and P = 96 for ``sim-fdeq96``), with the RTL of the unit top and engine as
+merged into this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - run time
+   * - ``sim-fdeq``
+     - 7 of 7 pass, no assertion fired
+     - 187 s of CPU
+   * - ``sim-fdeq96``
+     - 1 of 1 passes
+     - 33 s of CPU
+   * - ``sim-fdeq_converge``
+     - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
+       polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
+       at 29.6 and 29.7 dB, and the two outputs leave 8 symbols apart.
+     - 390 s
 
 Cover points
 ------------
