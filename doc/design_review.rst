@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second pass over the plan added the cases from R13
 on, a review of the CPR's frequency-aided pull-in added R19 to R21, and a
-review of its integral path and aid gate added R22 to R25. Each
+review of its integral path and aid gate added R22 to R25, and a review of the
+frequency-domain equalizer and the determinant form of the timing detector
+added R26 to R30. Each
 row gives the failing case, its severity, the fix and the test or run that
 covers it. A case marked open has no passing test today and is listed in the
 known issues.
@@ -316,3 +318,70 @@ known issues.
        ``make cpr-gate`` (10^6 symbols after the capture with no reopen,
        QPSK and 16QAM, both builds, also after a restart, a pilot-loss re-arm
        and under frequency jitter)
+   * - R26
+     - DGD of 7.5 symbols with the principal states on X and Y. X-only CMA
+       keeps one state on tap 32 and the conjugate-reversed seed mirrors Y
+       about tap 32, so Y carries the other state 7 or 8 symbols later. A
+       realignment of +/-2 symbols pairs X symbol k with Y symbol k+7 or k+8
+       in every beat. The skew can reach the whole DGD plus one symbol.
+     - high
+     - In the FD builds ``svl_pilot`` realigns X and Y by up to +/-12
+       symbols, unambiguous for S >= 32, with one more cycle of pilot delay.
+     - ``test_skew_realignment`` and ``test_skew_beyond_reach`` in
+       ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (skews of +/-12
+       realigned, +/-13 left apart); the top-level FD tests (Test plan)
+   * - R27
+     - After reset the taps are start spikes but unreset coefficient banks
+       hold power-up contents until the first new bank, and updates marked
+       in that window carry that filter's errors into the start taps. After
+       a relock the X-only phase filters with the old converged Y filters.
+     - high
+     - Reset and every start of the taps load both banks in the same cycle
+       with the start transform (cross filters zero). Any other tap write
+       starts a new update epoch and holds marking until a third pass has
+       put the new taps in the active bank.
+     - ``test_start_spike``, ``test_reset_alone`` and
+       ``test_reset_mid_traffic`` in ``make sim-fdeq_filt``; ``test_reset``,
+       ``test_relock`` (restart after convergence gives the spike's outputs)
+       and ``test_tap_access_during_update`` in ``make sim-fdeq``. A netlist
+       run from an unknown state is open (known issues).
+   * - R28
+     - The X-only tap centroid fights the determinant detector. At DGD 0.5
+       with the states on X and Y it leaves a standing centroid of half a
+       sample, and at DGD 7.5 rotated 45 degrees one of 7.5 samples, which
+       walks the timing by whole samples at any useful centroid gain.
+     - high
+     - In the determinant form the centroid input is zero during X-only CMA
+       and afterwards the mean of the X-output and Y-output centroids, which
+       the seed makes equal and opposite. The determinant form accepts either
+       parity.
+     - ``make sim-tloop_det`` (centroid before and after the joint flag, a
+       start half a symbol off locks at the other parity);
+       ``make sim-timing_dgd`` and ``make sim-timing_dgd96`` (targets at
+       DGD 0.5); the targets at DGD 7.5 on the FD builds are open (known
+       issues)
+   * - R29
+     - The adaptation engine counts its rounds in cycles. An EB idle slides
+       the marked blocks against the round grid, so an update waits a whole
+       round more, the same input gives different outputs by where the idles
+       fell, and the loop delay is not fixed.
+     - medium
+     - The round counter and the engine pipeline advance on the valid of the
+       block at the bin products. An update starts in the first round at
+       least D_E counted blocks after its marked block, and the bank flips on
+       a fixed slot, so the loop delay is a fixed 167 steps.
+     - ``test_idle_patterns`` in ``make sim-fdeq`` (outputs bit-identical
+       with and without idles, the loop delay measured at the ports), and
+       ``test_start_up_bit_true`` in ``make sim-fdeq96``
+   * - R30
+     - An update interval below 32 breaks the round schedule. A pass needs
+       about 25 steps of issue, products, transform and accumulation, so at
+       16 the accumulation lands inside the round whose third pass reads it,
+       and at 8 the ten transforms do not fit.
+     - medium
+     - U is at least 32 in both builds (``FDEQ_CTRL.U_LOG2`` is held to 5
+       to 8), and the spec gives each pass's budget within its round of 32.
+     - ``test_idle_patterns`` in ``make sim-fdeq`` (back-to-back updates at
+       U = 32, every bank the transform of its own update, bit-exact with
+       the model) and the engine's assertion that no two passes issue in one
+       step; the U_LOG2 limit in ``make sim-regs_fd``
