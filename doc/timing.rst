@@ -1146,6 +1146,67 @@ and ends in the fractional deskew products, so it has more margin inside
 Farrow sections (fraction times the previous term plus a coefficient, one step
 per stage), the same kind of path as at P = 32.
 
+Frequency-domain equalizer filter path and banks
+------------------------------------------------
+
+The filter path (``svl_fdeq_filt``) was synthesized alone at P = 32 and the
+banks (``svl_fdeq_bank``) alone at both sizes. Both are sub-modules of
+``svl_fdeq``, whose bank copies drive the coefficient port of the filter
+path, so the runs that count take the constraints of a sub-module
+(``syn/svl_part.sdc``). The banks have no P parameter and were run from a
+plan row of their own outside ``syn/hierarchy.tsv``, because ``svl_fdeq`` is
+not yet in the plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - constraints
+     - cells (registers)
+     - report slack
+     - estimate slack
+     - worst path
+   * - ``svl_fdeq_filt`` P = 32, one full product per stage (``d929f6e``)
+     - unit
+     - 2,470,162 (337,397)
+     - -385.8 ps
+     - +20.7 ps
+     - ``coef_i`` into a product register
+   * - ``svl_fdeq_filt`` P = 32, half products (``c5e4ca2``)
+     - unit
+     - 2,670,052 (433,421)
+     - -163.3 ps
+     - +21.9 ps
+     - ``coef_i`` into a low-byte partial product
+   * - ``svl_fdeq_filt`` P = 32, half products (``c5e4ca2``)
+     - sub-module
+     - 2,688,430 (433,421)
+     - +61.8 ps
+     - +59.9 ps
+     - twiddle product of the first inverse section
+   * - ``svl_fdeq_bank`` N = 128 (``c5e4ca2``)
+     - sub-module
+     - 181,378 (65,537)
+     - +1,768.5 ps
+     - +1,040.0 ps
+     - ``filter_i`` into a bank copy
+   * - ``svl_fdeq_bank`` N = 256 (``c5e4ca2``)
+     - sub-module
+     - 368,604 (131,073)
+     - +1,873.8 ps
+     - +1,014.4 ps
+     - ``start_i`` into a bank copy
+
+The first form took each 16 x 16 bin product in one stage. Besides the port
+paths, it missed the clock by 60.8 ps on a register path from the forward
+transform into a product. The products are now formed as two half products
+and added in the next stage, as in the CD coefficient multiply, and the last
+inverse section shares the output stage with the scaling to keep
+``LAT_FDEQ``. With the unit constraints the only misses are the paths from
+``coef_i``, which sees 625 ps of input delay there and leaves a bank copy
+register inside ``svl_fdeq``. The filter path at P = 96 was not run, since
+it is about twice the size of the P = 32 run, which took 7 GB and 11 minutes.
+
 Not run
 -------
 
@@ -1162,6 +1223,7 @@ The following were not run, so no figure here stands for them.
 - ``svl_cpr`` as a whole unit at P = 96, which ran out of memory on the
   shared machine. Its P = 96 figures are those of the bottom-up build, with
   the V&V, DPLL and rotation run alone and the unit with them boxed.
+- ``svl_fdeq_filt`` at P = 96.
 - ``svl_foe`` at P = 32 after the two changes above. Its row in the small
   build's table is from before them.
 - Hold timing and the fast corner in synthesis, which times setup only.
