@@ -162,6 +162,29 @@ paths from the boxed FFTs into the coefficient products of ``svl_cd`` start
 at the tool's estimate of 0.4 of the period, and none of them is among the
 20 worst ends.
 
+Frequency-domain equalizer
+--------------------------
+
+The filter path and the banks of ``svl_fdeq`` were synthesized alone with the
+constraints of a sub-module (``syn/svl_part.sdc``), because the bank copies
+inside ``svl_fdeq`` drive the filter's coefficient port. The banks have no P
+parameter and ran from a plan row of their own.
+
+.. table:: ``svl_fdeq`` sub-modules, ``make synth-unit`` on ``c5e4ca2``
+
+   ====================== ========= ========= ====== ====== ===============================================
+   module                 cells     registers report est.   worst path
+   ====================== ========= ========= ====== ====== ===============================================
+   ``svl_fdeq_filt`` P=32 2,688,430 433,421   +61.8  +59.9  twiddle product of the first inverse section
+   ``svl_fdeq_bank`` N=128 181,378  65,537    +1768  +1040  ``filter_i`` into a bank copy
+   ``svl_fdeq_bank`` N=256 368,604  131,073   +1874  +1014  ``start_i`` into a bank copy
+   ====================== ========= ========= ====== ====== ===============================================
+
+With the unit's constraints (625 ps on every input) the filter path misses
+by 163 ps, only on paths from its coefficient port. Each bin product is
+formed as two half products added in the next stage, as in the CD
+coefficient multiply.
+
 Misses and gaps
 ---------------
 
@@ -186,3 +209,7 @@ Misses and gaps
 - Every figure here predates the last change to ``svl_pkg``, which widened
   the sideband and configuration structures, and none has been run again
   since.
+- ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and its
+  adaptation (``svl_fdeq_taps``, ``svl_fdeq_stat``, ``svl_fdeq_engine``) at
+  either build have not been synthesized. The filter path at P = 32 took
+  7 GB, and P = 96 is about twice its size.
