@@ -172,13 +172,13 @@ parameter and ran from a plan row of their own.
 
 .. table:: ``svl_fdeq`` sub-modules, ``make synth-unit`` on ``c5e4ca2``
 
-   ====================== ========= ========= ====== ====== ===============================================
-   module                 cells     registers report est.   worst path
-   ====================== ========= ========= ====== ====== ===============================================
-   ``svl_fdeq_filt`` P=32 2,688,430 433,421   +61.8  +59.9  twiddle product of the first inverse section
-   ``svl_fdeq_bank`` N=128 181,378  65,537    +1768  +1040  ``filter_i`` into a bank copy
-   ``svl_fdeq_bank`` N=256 368,604  131,073   +1874  +1014  ``start_i`` into a bank copy
-   ====================== ========= ========= ====== ====== ===============================================
+   ======================= ========= ========= ====== ====== ===============================================
+   module                  cells     registers report est.   worst path
+   ======================= ========= ========= ====== ====== ===============================================
+   ``svl_fdeq_filt`` P=32  2,688,430 433,421   +61.8  +59.9  twiddle product of the first inverse section
+   ``svl_fdeq_bank`` N=128 181,378   65,537    +1768  +1040  ``filter_i`` into a bank copy
+   ``svl_fdeq_bank`` N=256 368,604   131,073   +1874  +1014  ``start_i`` into a bank copy
+   ======================= ========= ========= ====== ====== ===============================================
 
 With the unit's constraints (625 ps on every input) the filter path misses
 by 163 ps, only on paths from its coefficient port. Each bin product is
