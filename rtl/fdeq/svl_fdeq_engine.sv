@@ -458,9 +458,9 @@ module svl_fdeq_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_filter <= FD_FILTER_W'(1);
+      mul_filter <= FD_FILTER_W'(FD_ROUND - SLOT_MUL);
     end else if (step_i) begin
-      mul_filter <= FD_FILTER_W'(slot + 2'd2);
+      mul_filter <= FD_FILTER_W'(slot + 1'b1 - FD_SLOT_W'(SLOT_MUL));
     end
   end
 
@@ -693,7 +693,7 @@ module svl_fdeq_engine
 `endif
 
   `SVL_ASSERT(a_input_select, input_q == input_of(slot), clk_i, rst_ni)
-  `SVL_ASSERT(a_mul_select, mul_filter == FD_FILTER_W'(slot + 1'b1), clk_i, rst_ni)
+  `SVL_ASSERT(a_mul_select, mul_filter == FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_MUL)), clk_i, rst_ni)
   `SVL_ASSERT(a_one_pass_per_slot, !step_i || 32'(issue1) + 32'(issue2) + 32'(issue3) <= 1, clk_i,
               rst_ni)
   `SVL_ASSERT(a_fifo_no_overflow, !(mark && fifo_count_q == (FIFO_AW + 1)'(FD_FIFO_DEPTH)), clk_i,
