@@ -31,8 +31,8 @@ module svl_fdeq_centroid
   localparam int TREE_STAGES = 3;
 
   // CONTROL
-  logic [            2:0]                  valid_q;  // squares, energies, differences
-  logic [            2:0][FD_FILTER_W-1:0] filter_q;
+  logic [            3:0]                  valid_q;  // taps, squares, energies, differences
+  logic [            3:0][FD_FILTER_W-1:0] filter_q;
   logic                                    weight_valid_q;
   logic [FD_FILTER_W-1:0]                  weight_filter_q;
 
@@ -46,10 +46,10 @@ module svl_fdeq_centroid
       valid_q        <= '0;
       weight_valid_q <= 1'b0;
     end else if (step_i) begin
-      valid_q         <= {valid_q[1:0], read_i};
-      filter_q        <= {filter_q[1:0], read_filter_i};
-      weight_valid_q  <= valid_q[2];
-      weight_filter_q <= filter_q[2];
+      valid_q         <= {valid_q[2:0], read_i};
+      filter_q        <= {filter_q[2:0], read_filter_i};
+      weight_valid_q  <= valid_q[3];
+      weight_filter_q <= filter_q[3];
     end
   end
 
@@ -60,6 +60,9 @@ module svl_fdeq_centroid
     return SQ_W'(size) * SQ_W'(size);
   endfunction
 
+  // The read taps are registered before the squares, because they come through the
+  // filter select of the engine's transform input.
+  fd_filter_t                          taps_q;
   logic        [FD_TAPS-1:0][SQ_W-1:0] sq_re_q;
   logic        [FD_TAPS-1:0][SQ_W-1:0] sq_im_q;
   logic        [FD_TAPS-1:0][ E_W-1:0] energy_q;
@@ -67,9 +70,10 @@ module svl_fdeq_centroid
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
+      taps_q <= read_taps_i;
       for (int k = 0; k < FD_TAPS; k++) begin
-        sq_re_q[k]  <= square(read_taps_i[k].re);
-        sq_im_q[k]  <= square(read_taps_i[k].im);
+        sq_re_q[k]  <= square(taps_q[k].re);
+        sq_im_q[k]  <= square(taps_q[k].im);
         energy_q[k] <= E_W'(((SQ_W + 1)'(sq_re_q[k]) + (SQ_W + 1)'(sq_im_q[k])) >> 16);
       end
       for (int i = 1; i <= HALF; i++) begin

@@ -400,8 +400,14 @@ module svl_fdeq_engine
     endcase
   end
 
-  assign read_o        = step_i && at(slot, SLOT_TAPS, FD_FILTERS) && pass3;
-  assign read_filter_o = FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_TAPS));
+  assign read_o = step_i && at(slot, SLOT_TAPS, FD_FILTERS) && pass3;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_filter_o <= FD_FILTER_W'(FD_ROUND - SLOT_TAPS);
+    end else if (step_i) begin
+      read_filter_o <= FD_FILTER_W'(slot + 1'b1 - FD_SLOT_W'(SLOT_TAPS));
+    end
+  end
 
   svl_fft #(
       .N      (N),
@@ -692,6 +698,8 @@ module svl_fdeq_engine
   end
 `endif
 
+  `SVL_ASSERT(a_read_select, read_filter_o == FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_TAPS)), clk_i,
+              rst_ni)
   `SVL_ASSERT(a_input_select, input_q == input_of(slot), clk_i, rst_ni)
   `SVL_ASSERT(a_mul_select, mul_filter == FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_MUL)), clk_i, rst_ni)
   `SVL_ASSERT(a_one_pass_per_slot, !step_i || 32'(issue1) + 32'(issue2) + 32'(issue3) <= 1, clk_i,
