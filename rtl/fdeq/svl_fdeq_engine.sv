@@ -599,12 +599,17 @@ module svl_fdeq_engine
     return left[TAP_W-1:0];
   endfunction
 
-  fd_filter_t                    acc_step_q;
-  logic        [FD_FILTER_W-1:0] scale_filter;
-  logic signed [    SHIFT_W-1:0] shift_r;
+  fd_filter_t                acc_step_q;
+  logic        [SHIFT_W-1:0] scale_base_q;  // r before e_g of the filter scaled next
+  logic signed [SHIFT_W-1:0] shift_r;
 
-  assign scale_filter = FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_SCALE));
-  assign shift_r = $signed(shift_base_q[scale_filter]) - $signed(SHIFT_W'(fft_exp));
+  always_ff @(posedge clk_i) begin
+    if (step_i) begin
+      scale_base_q <= shift_base_q[FD_FILTER_W'(slot+1'b1-FD_SLOT_W'(SLOT_SCALE))];
+    end
+  end
+
+  assign shift_r = $signed(scale_base_q) - $signed(SHIFT_W'(fft_exp));
 
   always_ff @(posedge clk_i) begin
     if (step_i && at(slot, SLOT_SCALE, FD_FILTERS)) begin
