@@ -508,6 +508,10 @@ the change. For example, a tap write in slot ``L + 5`` leaves the
 accumulation of xx and xy (slots ``L + 4`` and ``L + 5``) in the taps, and
 the update does nothing more. A seed or X restart decided in slot ``L + 8`` is
 written in slot ``L + 9`` even if the epoch changes in between.
+A tap write in the cycle of a seed or X restart wins for its own tap and ends
+the update, so the phase that the update decided comes into force only with
+the flip of the next update. Until then the refresh puts the seeded taps in the
+bank under the old phase.
 
 After any change but ``restart_i``, marking is held until a pass three has
 read all four filters after the change and flipped the select, that is, until
