@@ -65,6 +65,8 @@ module svl_fdeq_engine
   localparam int LOG2N = $clog2(N);
   localparam int SHIFT_W = 7;  // signed gradient shift r
   localparam int MUL_W = 2 * DATA_W;
+  localparam int MUL_BINS = 8;  // bins behind one copy of the operand select
+  localparam int MUL_GROUPS = N / MUL_BINS;
   localparam int Q_W = 19;  // gradient product before block floating point
   localparam int G_W = DATA_W + 1;  // conjugated transform output
   localparam int FIFO_W = 2 * N * $bits(coef_t) + 2 * FD_EXP_W;
@@ -453,9 +455,7 @@ module svl_fdeq_engine
   // Filter f is multiplied in slot 31 + f of the round before, so its product is ready for
   // issue in slot 3 + f after the sum, the shift search and the shift.
   logic [FD_FILTER_W-1:0]                 mul_filter;
-  logic                                   mul_out_y;  // error of the Y output
-  logic                                   mul_in_y;  // spectrum of the Y input
-  logic [          N-1:0][3:0][MUL_W-1:0] prod_q;  // rr, ii, ir, ri
+  logic [          N-1:0][3:0][MUL_W-1:0] prod;  // rr, ii, ir, ri, registered by groups
   logic [          N-1:0][1:0][  Q_W-1:0] sum_q;
   logic [          N-1:0][1:0][  Q_W-1:0] sum2_q;
   logic [            1:0]                 bfp_shift_q;
@@ -470,26 +470,45 @@ module svl_fdeq_engine
     end
   end
 
-  assign mul_out_y = mul_filter[1];
-  assign mul_in_y  = mul_filter[0];
+  // Each group of bins has its own copy of the operand select, because one register would
+  // drive every operand multiplexer ahead of the multipliers. The attribute stops synthesis
+  // from merging the copies.
+  for (genvar g = 0; g < MUL_GROUPS; g++) begin : g_mul
+    (* keep *) logic [FD_FILTER_W-1:0] select_q;
+    logic [MUL_BINS-1:0][3:0][MUL_W-1:0] group_q;
 
-  always_ff @(posedge clk_i) begin
-    if (step_i) begin
-      for (int k = 0; k < N; k++) begin
-        logic signed [DATA_W-1:0] er;
-        logic signed [DATA_W-1:0] ei;
-        logic signed [DATA_W-1:0] xr;
-        logic signed [DATA_W-1:0] xi;
-        er = mul_out_y ? e_y_q[k][1] : e_x_q[k][1];
-        ei = mul_out_y ? e_y_q[k][0] : e_x_q[k][0];
-        xr = mul_in_y ? fifo_y[k].re : fifo_x[k].re;
-        xi = mul_in_y ? fifo_y[k].im : fifo_x[k].im;
-        prod_q[k][0] <= MUL_W'(er * xr);
-        prod_q[k][1] <= MUL_W'(ei * xi);
-        prod_q[k][2] <= MUL_W'(ei * xr);
-        prod_q[k][3] <= MUL_W'(er * xi);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        select_q <= FD_FILTER_W'(FD_ROUND - SLOT_MUL);
+      end else if (step_i) begin
+        select_q <= FD_FILTER_W'(slot + 1'b1 - FD_SLOT_W'(SLOT_MUL));
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (step_i) begin
+        for (int b = 0; b < MUL_BINS; b++) begin
+          logic signed [DATA_W-1:0] er;
+          logic signed [DATA_W-1:0] ei;
+          logic signed [DATA_W-1:0] xr;
+          logic signed [DATA_W-1:0] xi;
+          int k;
+          k  = g * MUL_BINS + b;
+          er = select_q[1] ? e_y_q[k][1] : e_x_q[k][1];
+          ei = select_q[1] ? e_y_q[k][0] : e_x_q[k][0];
+          xr = select_q[0] ? fifo_y[k].re : fifo_x[k].re;
+          xi = select_q[0] ? fifo_y[k].im : fifo_x[k].im;
+          group_q[b][0] <= MUL_W'(er * xr);
+          group_q[b][1] <= MUL_W'(ei * xi);
+          group_q[b][2] <= MUL_W'(ei * xr);
+          group_q[b][3] <= MUL_W'(er * xi);
+        end
+      end
+    end
+
+    assign prod[g*MUL_BINS+:MUL_BINS] = group_q;
+
+    `SVL_ASSERT(a_select_copy, select_q == mul_filter, clk_i, rst_ni)
   end
 
   localparam int PSUM_W = MUL_W + 1;
@@ -499,8 +518,8 @@ module svl_fdeq_engine
       for (int k = 0; k < N; k++) begin
         logic signed [PSUM_W-1:0] re;
         logic signed [PSUM_W-1:0] im;
-        re = PSUM_W'($signed(prod_q[k][0])) + PSUM_W'($signed(prod_q[k][1])) + PSUM_W'(1 << 14);
-        im = PSUM_W'($signed(prod_q[k][2])) - PSUM_W'($signed(prod_q[k][3])) + PSUM_W'(1 << 14);
+        re = PSUM_W'($signed(prod[k][0])) + PSUM_W'($signed(prod[k][1])) + PSUM_W'(1 << 14);
+        im = PSUM_W'($signed(prod[k][2])) - PSUM_W'($signed(prod[k][3])) + PSUM_W'(1 << 14);
         sum_q[k][1] <= Q_W'(re >>> 15);
         sum_q[k][0] <= Q_W'(im >>> 15);
       end
