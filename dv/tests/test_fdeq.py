@@ -500,3 +500,31 @@ async def test_tap_access_during_update(dut):
     model = models[0]
     forced = [f for f in model.flips if f["update"] is None]
     assert len(forced) >= 4, f"{len(forced)} refresh transforms after four tap writes"
+
+
+@cocotb.test()
+async def test_tap_write_meets_seed_and_restart(dut):
+    """A tap write in the slot of the Y seed's write, and one in the cycle of a restart."""
+    p = build_p(dut)
+    rng = np.random.default_rng(101)
+    cycles = 760
+    sc = Scenario(rng, p, cycles)
+    sc.cfg = [fdeq_cfg(cma_x_updates=2, cma_xy_updates=50)] * cycles
+    step_cycle = np.flatnonzero(sc.valid) + fa.MULT_STAGE
+
+    # The second update (marked in round 1) seeds Y in slot 27 of its pass two, round 5
+    seed = int(step_cycle[5 * fa.ROUND + 27])
+    sc.tap_we[seed], sc.tap_addr[seed] = 1, 3 * fa.TAPS + 40
+    sc.tap_wdata[seed] = (1500 << 16) | (0xFFFF & -300)
+    sc.tap_snap[seed], sc.tap_snap[seed + 1] = 1, 1
+
+    restart = int(step_cycle[15 * fa.ROUND + 12])
+    sc.restart[restart] = 1
+    sc.tap_we[restart], sc.tap_addr[restart], sc.tap_wdata[restart] = 1, fa.CENTRE, 2000 << 16
+    sc.tap_snap[restart + 1] = 1
+    got, want, models = await bit_true(dut, sc)
+    model = models[0]
+    after = [f for f in model.flips if seed < f["cycle"] < restart]
+    assert after and after[0]["update"] is None, "the seeded and written taps did not come into force by a refresh"
+    start = fa.tap_words(fa.start_taps())
+    assert model.snapshot == start, "the restart did not win over the tap write"
