@@ -980,7 +980,10 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        to the next flip equals the start-tap filter of ``dv/model/fdeq.py``)
        and a restart held for 12 cycles; commits of U and of the modulation
        in mid-round (QPSK to 16QAM and back through RDE); snapshots and tap
-       writes in slots 3, 8, 15 and 23 and a snapshot in slot 24.
+       writes in slots 3, 8, 15 and 23 and a snapshot in slot 24; a tap write
+       in the slot of a Y seed's write, which ends that update so that a
+       refresh brings the taps in, and a tap write in a restart cycle, which
+       the start taps override.
    * - ``sim-fdeq96``
      - The start-up sequence at P = 96 on 700 cycles.
    * - ``sim-fdeq_converge`` (long)
@@ -1002,8 +1005,8 @@ merged into this tree.
      - result
      - run time
    * - ``sim-fdeq``
-     - 7 of 7 pass, no assertion fired
-     - 187 s of CPU
+     - 8 of 8 pass, no assertion fired
+     - 169 s of CPU
    * - ``sim-fdeq96``
      - 1 of 1 passes
      - 33 s of CPU
