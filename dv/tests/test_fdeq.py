@@ -149,7 +149,6 @@ def run_model(sc):
     for c in range(sc.cycles):
         err = errors.take(c)
         if sc.reset[c]:
-            errors.pending.clear()
             model = None
             records.append(None)
             continue
@@ -187,8 +186,6 @@ async def run_dut(dut, sc):
                 errors.block(c, unpack_cplx(rec["x_o"], SYM_W, sc.p), unpack_cplx(rec["y_o"], SYM_W, sc.p),
                              s["mode"], s["epoch"], int(sc.mod[c - fa.LAT]))
         err = errors.take(c)
-        if sc.reset[c]:
-            errors.pending.clear()
         values = sc.ports(c)
         values.update(sc.idle_error(c) if err is None else error_ports(err))
         for name, value in values.items():
@@ -381,7 +378,7 @@ def loop_delays(sc, got):
 
 @cocotb.test()
 async def test_reset(dut):
-    """Reset in mid-traffic, and tap access in the first cycle after each reset."""
+    """Reset in mid-traffic with errors in flight, and tap access in the first cycle after each reset."""
     p = build_p(dut)
     rng = np.random.default_rng(79)
     cycles = 1200
