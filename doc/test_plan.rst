@@ -974,9 +974,10 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        after slots 0, 1, 18, 24 to 27, 30 and 31, with identical outputs,
        every bank flipped by the update whose taps it holds, and a loop delay
        of 167 steps from each marked block to the first step after its
-       centroid pulse, counted at the ports; a reset in mid-traffic and a
-       reset with the input stopped, with a tap write and a snapshot in the
-       first cycle after each reset; a restart after DD-LMS (every block up
+       centroid pulse, counted at the ports; a reset in mid-traffic, after
+       which the errors of blocks marked before it still arrive, and a reset
+       with the input stopped, with a tap write and a snapshot in the first
+       cycle after each reset; a restart after DD-LMS (every block up
        to the next flip equals the start-tap filter of ``dv/model/fdeq.py``)
        and a restart held for 12 cycles; commits of U and of the modulation
        in mid-round (QPSK to 16QAM and back through RDE); snapshots and tap
@@ -1006,10 +1007,10 @@ merged into this tree.
      - run time
    * - ``sim-fdeq``
      - 8 of 8 pass, no assertion fired
-     - 169 s of CPU
+     - 170 to 210 s of CPU
    * - ``sim-fdeq96``
      - 1 of 1 passes
-     - 33 s of CPU
+     - 27 to 35 s of CPU
    * - ``sim-fdeq_converge``
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
