@@ -400,8 +400,14 @@ module svl_fdeq_engine
     endcase
   end
 
-  assign read_o        = step_i && at(slot, SLOT_TAPS, FD_FILTERS) && pass3;
-  assign read_filter_o = FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_TAPS));
+  assign read_o = step_i && at(slot, SLOT_TAPS, FD_FILTERS) && pass3;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_filter_o <= FD_FILTER_W'(FD_ROUND - SLOT_TAPS);
+    end else if (step_i) begin
+      read_filter_o <= FD_FILTER_W'(slot + 1'b1 - FD_SLOT_W'(SLOT_TAPS));
+    end
+  end
 
   svl_fft #(
       .N      (N),
@@ -593,12 +599,17 @@ module svl_fdeq_engine
     return left[TAP_W-1:0];
   endfunction
 
-  fd_filter_t                    acc_step_q;
-  logic        [FD_FILTER_W-1:0] scale_filter;
-  logic signed [    SHIFT_W-1:0] shift_r;
+  fd_filter_t                acc_step_q;
+  logic        [SHIFT_W-1:0] scale_base_q;  // r before e_g of the filter scaled next
+  logic signed [SHIFT_W-1:0] shift_r;
 
-  assign scale_filter = FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_SCALE));
-  assign shift_r = $signed(shift_base_q[scale_filter]) - $signed(SHIFT_W'(fft_exp));
+  always_ff @(posedge clk_i) begin
+    if (step_i) begin
+      scale_base_q <= shift_base_q[FD_FILTER_W'(slot+1'b1-FD_SLOT_W'(SLOT_SCALE))];
+    end
+  end
+
+  assign shift_r = $signed(scale_base_q) - $signed(SHIFT_W'(fft_exp));
 
   always_ff @(posedge clk_i) begin
     if (step_i && at(slot, SLOT_SCALE, FD_FILTERS)) begin
@@ -692,6 +703,8 @@ module svl_fdeq_engine
   end
 `endif
 
+  `SVL_ASSERT(a_read_select, read_filter_o == FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_TAPS)), clk_i,
+              rst_ni)
   `SVL_ASSERT(a_input_select, input_q == input_of(slot), clk_i, rst_ni)
   `SVL_ASSERT(a_mul_select, mul_filter == FD_FILTER_W'(slot - FD_SLOT_W'(SLOT_MUL)), clk_i, rst_ni)
   `SVL_ASSERT(a_one_pass_per_slot, !step_i || 32'(issue1) + 32'(issue2) + 32'(issue3) <= 1, clk_i,
