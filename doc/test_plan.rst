@@ -806,13 +806,17 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        after slots 0, 1, 18, 24 to 27, 30 and 31, with identical outputs,
        every bank flipped by the update whose taps it holds, and a loop delay
        of 167 steps from each marked block to the first step after its
-       centroid pulse, counted at the ports; a reset in mid-traffic and a
-       reset with the input stopped, with a tap write and a snapshot in the
-       first cycle after each reset; a restart after DD-LMS (every block up
+       centroid pulse, counted at the ports; a reset in mid-traffic, after
+       which the errors of blocks marked before it still arrive, and a reset
+       with the input stopped, with a tap write and a snapshot in the first
+       cycle after each reset; a restart after DD-LMS (every block up
        to the next flip equals the start-tap filter of ``dv/model/fdeq.py``)
        and a restart held for 12 cycles; commits of U and of the modulation
        in mid-round (QPSK to 16QAM and back through RDE); snapshots and tap
-       writes in slots 3, 8, 15 and 23 and a snapshot in slot 24.
+       writes in slots 3, 8, 15 and 23 and a snapshot in slot 24; a tap write
+       in the slot of a Y seed's write, which ends that update so that a
+       refresh brings the taps in, and a tap write in a restart cycle, which
+       the start taps override.
    * - ``sim-fdeq96``
      - The start-up sequence at P = 96 on 700 cycles.
    * - ``sim-fdeq_converge`` (long)
@@ -834,11 +838,11 @@ merged into this tree.
      - result
      - run time
    * - ``sim-fdeq``
-     - 7 of 7 pass, no assertion fired
-     - 187 s of CPU
+     - 8 of 8 pass, no assertion fired
+     - 170 to 210 s of CPU
    * - ``sim-fdeq96``
      - 1 of 1 passes
-     - 33 s of CPU
+     - 27 to 35 s of CPU
    * - ``sim-fdeq_converge``
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
