@@ -859,10 +859,10 @@ blocks n and n - L is
 
 In the frame of the principal states this is ``|c_a|^2`` and ``|c_b|^2``
 turned by L blocks of the timing rate, so it never vanishes and carries no
-product of two noise terms of the same block. ``L`` is 8 in the small build
-and 4 in the large build, which keeps the rotation at 500 ppm to 0.80 rad
+product of two noise terms of the same block. ``L`` is 16 in the small build
+and 4 in the large build, which keeps the rotation at 500 ppm to 1.61 rad
 and 1.21 rad. Blocks 16 to 15 + L only fill the history, and blocks 16 + L to
-E are accumulated, so ``acq_log2`` must be at least 3 (small) or 2 (large)
+E are accumulated, so ``acq_log2`` must be at least 4 (small) or 2 (large)
 in the determinant form. The history holds the matrices of the last L
 blocks that had a tag (history, sum or last), as in the trace form.
 
@@ -875,7 +875,7 @@ gives ``rot``, the rotation over L blocks. The solution becomes
    phl   = (ph + (((2*D_EXT + 1)*rot) >>> log2(L))) mod 2^20
    phase = ((-phl) mod 2^20) * 16
 
-``KD`` is 4096 in the small build and 2731 in the large build. ``D_EXT`` is
+``KD`` is 2048 in the small build and 2731 in the large build. ``D_EXT`` is
 that of the determinant form (35 small, 36 large, see Latency below).
 ``phase`` lies below one input sample, and no parity term is added.
 

@@ -43,7 +43,7 @@ module svl_tloop_est
   localparam int END_BLOCKS_DET = 3;  // blocks whose phasors give the phase
   localparam int EXT_MUL_DET = 2 * (D_EXT + DET_STAGES) - 1 + (END_BLOCKS_DET - 1);
   localparam int K_RATE = ((1 << 19) + P / 2) / P;
-  localparam int LAG_DET = (P == 32) ? 8 : 4;  // blocks between the matrices of one product
+  localparam int LAG_DET = (P == 32) ? 16 : 4;  // blocks between the matrices of one product
   localparam int LAG_DET_LOG2 = $clog2(LAG_DET);
   localparam int K_RATE_DET = ((1 << 20) + LAG_DET * P / 2) / (LAG_DET * P);
   localparam int DISCARD = 16;
@@ -179,24 +179,55 @@ module svl_tloop_est
   logic signed [EP-1:0][PQ_W-1:0] txx_q, tyy_q, tr_q, ti_q, ixx_q, iyy_q;
   logic signed [EP-1:0][PQ_W-1:0] kr_a_q, kr_b_q, ki_a_q, ki_b_q;
 
+  // Two more copies of the 8-bit samples carry the matrix terms, so that no
+  // sample register drives more products than in the trace form. The
+  // attribute stops synthesis from merging them back.
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    (* keep *) u_t [EP-1:0] mx_q;
+    (* keep *) u_t [EP-1:0] my_q;
+    (* keep *) u_t mx_last_q;
+    (* keep *) u_t my_last_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int k = 0; k < EP; k++) begin
+        mx_q[k] <= '{re: U_W'(x_i[k].re >>> 2), im: U_W'(x_i[k].im >>> 2)};
+        my_q[k] <= '{re: U_W'(y_i[k].re >>> 2), im: U_W'(y_i[k].im >>> 2)};
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mx_last_q <= '0;
+        my_last_q <= '0;
+      end else if (in_valid_q) begin
+        mx_last_q <= mx_q[EP-1];
+        my_last_q <= my_q[EP-1];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < EP; k++) begin
-      u_t ux, uy, xp, yp;
+      u_t ux, uy, xp, yp, vx, vy, vxp, vyp;
       logic signed [9:0][PQ_W-1:0] term;
-      ux = ux_q[k];
-      uy = uy_q[k];
-      xp = (k == 0) ? ux_last_q : ux_q[(k+EP-1)%EP];
-      yp = (k == 0) ? uy_last_q : uy_q[(k+EP-1)%EP];
+      ux = g_copy[0].mx_q[k];
+      uy = g_copy[0].my_q[k];
+      xp = (k == 0) ? g_copy[0].mx_last_q : g_copy[0].mx_q[(k+EP-1)%EP];
+      yp = (k == 0) ? g_copy[0].my_last_q : g_copy[0].my_q[(k+EP-1)%EP];
+      vx = g_copy[1].mx_q[k];
+      vy = g_copy[1].my_q[k];
+      vxp = (k == 0) ? g_copy[1].mx_last_q : g_copy[1].mx_q[(k+EP-1)%EP];
+      vyp = (k == 0) ? g_copy[1].my_last_q : g_copy[1].my_q[(k+EP-1)%EP];
       term[0] = PQ_W'(ux.re * ux.re) + PQ_W'(ux.im * ux.im);
       term[1] = PQ_W'(uy.re * uy.re) + PQ_W'(uy.im * uy.im);
       term[2] = PQ_W'(ux.re * uy.re) + PQ_W'(ux.im * uy.im);
       term[3] = PQ_W'(ux.im * uy.re) - PQ_W'(ux.re * uy.im);
       term[4] = PQ_W'(ux.re * xp.re) + PQ_W'(ux.im * xp.im);
       term[5] = PQ_W'(uy.re * yp.re) + PQ_W'(uy.im * yp.im);
-      term[6] = PQ_W'(ux.re * yp.re) + PQ_W'(ux.im * yp.im);
-      term[7] = PQ_W'(uy.re * xp.re) + PQ_W'(uy.im * xp.im);
-      term[8] = PQ_W'(ux.im * yp.re) - PQ_W'(ux.re * yp.im);
-      term[9] = PQ_W'(uy.re * xp.im) - PQ_W'(uy.im * xp.re);
+      term[6] = PQ_W'(vx.re * vyp.re) + PQ_W'(vx.im * vyp.im);
+      term[7] = PQ_W'(vy.re * vxp.re) + PQ_W'(vy.im * vxp.im);
+      term[8] = PQ_W'(vx.im * vyp.re) - PQ_W'(vx.re * vyp.im);
+      term[9] = PQ_W'(vy.re * vxp.im) - PQ_W'(vy.im * vxp.re);
       if (k % 2 == 1) term = ~term;
       txx_q[k]  <= term[0];
       tyy_q[k]  <= term[1];
