@@ -168,16 +168,19 @@ module svl_tloop_est
   );
 
   // TONE MATRIX
-  // Leaves of odd samples enter inverted like those of the trace form, and
-  // their count is added back when the entries are scaled.
+  // Even and odd samples have trees of their own, subtracted when the
+  // entries are scaled, which keeps an inversion out of the product stage.
   localparam int ENTRY_W = 16;
   localparam int DET_W = 34;
   localparam int ENTRY_SHIFT = (P == 32) ? 1 : 3;
   localparam int DET_Z_SHIFT = 13;
   localparam int ENTRY_SUM_W = Z_FULL_W + 1;
 
-  logic signed [EP-1:0][PQ_W-1:0] txx_q, tyy_q, tr_q, ti_q, ixx_q, iyy_q;
-  logic signed [EP-1:0][PQ_W-1:0] kr_a_q, kr_b_q, ki_a_q, ki_b_q;
+  localparam int ENTRIES = 8;
+  localparam int HALF_SUM_W = PQ_W + $clog2(EP);
+
+  // Leaves by entry, parity and sample pair; the off-diagonal of G has two per sample
+  logic signed [ENTRIES-1:0][1:0][EP-1:0][PQ_W-1:0] leaf_q;
 
   // Two more copies of the 8-bit samples carry the matrix terms, so that no
   // sample register drives more products than in the trace form. The
@@ -228,51 +231,33 @@ module svl_tloop_est
       term[7] = PQ_W'(vy.re * vxp.re) + PQ_W'(vy.im * vxp.im);
       term[8] = PQ_W'(vx.im * vyp.re) - PQ_W'(vx.re * vyp.im);
       term[9] = PQ_W'(vy.re * vxp.im) - PQ_W'(vy.im * vxp.re);
-      if (k % 2 == 1) term = ~term;
-      txx_q[k]  <= term[0];
-      tyy_q[k]  <= term[1];
-      tr_q[k]   <= term[2];
-      ti_q[k]   <= term[3];
-      ixx_q[k]  <= term[4];
-      iyy_q[k]  <= term[5];
-      kr_a_q[k] <= term[6];
-      kr_b_q[k] <= term[7];
-      ki_a_q[k] <= term[8];
-      ki_b_q[k] <= term[9];
+      for (int e = 0; e < 6; e++) begin
+        leaf_q[e][k%2][k/2]   <= term[e];
+        leaf_q[e][k%2][P+k/2] <= '0;
+      end
+      leaf_q[6][k%2][k/2]   <= term[6];
+      leaf_q[6][k%2][P+k/2] <= term[7];
+      leaf_q[7][k%2][k/2]   <= term[8];
+      leaf_q[7][k%2][P+k/2] <= term[9];
     end
   end
 
-  logic signed [9:0][Z_FULL_W-1:0] entry_sum;
+  logic signed [ENTRIES-1:0][1:0][HALF_SUM_W-1:0] half_sum;
 
-  for (genvar e = 0; e < 10; e++) begin : g_entry
-    logic signed [EP-1:0][PQ_W-1:0] leaves;
-
-    always_comb begin
-      unique case (e)
-        0: leaves = txx_q;
-        1: leaves = tyy_q;
-        2: leaves = tr_q;
-        3: leaves = ti_q;
-        4: leaves = ixx_q;
-        5: leaves = iyy_q;
-        6: leaves = kr_a_q;
-        7: leaves = kr_b_q;
-        8: leaves = ki_a_q;
-        default: leaves = ki_b_q;
-      endcase
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+      svl_sum_tree #(
+          .N     (EP),
+          .IN_W  (PQ_W),
+          .OUT_W (HALF_SUM_W),
+          .STAGES(TREE_STAGES)
+      ) u_sum (
+          .clk_i(clk_i),
+          .en_i (1'b1),
+          .d_i  (leaf_q[e][parity]),
+          .sum_o(half_sum[e][parity])
+      );
     end
-
-    svl_sum_tree #(
-        .N     (EP),
-        .IN_W  (PQ_W),
-        .OUT_W (Z_FULL_W),
-        .STAGES(TREE_STAGES)
-    ) u_sum (
-        .clk_i(clk_i),
-        .en_i (1'b1),
-        .d_i  (leaves),
-        .sum_o(entry_sum[e])
-    );
   end
 
   function automatic logic signed [ENTRY_W-1:0] sat_entry(input logic signed [ENTRY_SUM_W-1:0] v);
@@ -281,21 +266,22 @@ module svl_tloop_est
     return ENTRY_W'(v);
   endfunction
 
-  function automatic logic signed [ENTRY_SUM_W-1:0] restore(input logic signed [Z_FULL_W-1:0] v);
-    return ENTRY_SUM_W'(v) + ENTRY_SUM_W'(P);
+  function automatic logic signed [ENTRY_SUM_W-1:0] entry(
+      input logic signed [1:0][HALF_SUM_W-1:0] sums);
+    return ENTRY_SUM_W'($signed(sums[0])) - ENTRY_SUM_W'($signed(sums[1]));
   endfunction
 
   logic signed [ENTRY_W-1:0] qxx_q, qyy_q, qr_q, qi_q, gxx_q, gyy_q, gr_q, gi_q;
 
   always_ff @(posedge clk_i) begin
-    qxx_q <= sat_entry(restore(entry_sum[0]) >>> ENTRY_SHIFT);
-    qyy_q <= sat_entry(restore(entry_sum[1]) >>> ENTRY_SHIFT);
-    qr_q  <= sat_entry(restore(entry_sum[2]) >>> ENTRY_SHIFT);
-    qi_q  <= sat_entry(restore(entry_sum[3]) >>> ENTRY_SHIFT);
-    gxx_q <= sat_entry(restore(entry_sum[4]) >>> ENTRY_SHIFT);
-    gyy_q <= sat_entry(restore(entry_sum[5]) >>> ENTRY_SHIFT);
-    gr_q  <= sat_entry((restore(entry_sum[6]) + restore(entry_sum[7])) >>> (ENTRY_SHIFT + 1));
-    gi_q  <= sat_entry((restore(entry_sum[8]) + restore(entry_sum[9])) >>> (ENTRY_SHIFT + 1));
+    qxx_q <= sat_entry(entry(half_sum[0]) >>> ENTRY_SHIFT);
+    qyy_q <= sat_entry(entry(half_sum[1]) >>> ENTRY_SHIFT);
+    qr_q  <= sat_entry(entry(half_sum[2]) >>> ENTRY_SHIFT);
+    qi_q  <= sat_entry(entry(half_sum[3]) >>> ENTRY_SHIFT);
+    gxx_q <= sat_entry(entry(half_sum[4]) >>> ENTRY_SHIFT);
+    gyy_q <= sat_entry(entry(half_sum[5]) >>> ENTRY_SHIFT);
+    gr_q  <= sat_entry(entry(half_sum[6]) >>> (ENTRY_SHIFT + 1));
+    gi_q  <= sat_entry(entry(half_sum[7]) >>> (ENTRY_SHIFT + 1));
   end
 
   logic signed [DET_W-1:0] det_re, det_im;
