@@ -67,20 +67,12 @@ Failing tests
   target at the stated gains, where the target is none. The slow average
   peaks at 946 to 1,203, above 512, because the loop slips under that jitter.
   At the reset threshold of 2048 it changes 12 and 14 times.
-- ``test_tloop_det.test_reset_alone_det`` (``make sim-tloop_det``, P = 32).
-  From the release of a reset held with the streams running, the determinant
-  form at DGD 0.5 with the states at 45 degrees (300 ppm, 12 dB, seed 9302)
-  locks after 10,591 symbols with an RMS error of 0.0208 UI against the 2% UI
-  target. The RTL equals the model in every cycle. One step stronger or
-  weaker gains were no better on four seeds, so the reset gains stay.
-- Determinant form in the large build. ``make sim-timing_dgd96`` misses at
-  100 ppm and 1 MHz with the states at 45 degrees (RMS 0.0207 UI, mean
-  +0.012 UI) and at 300 ppm and 3 MHz with random states (lock after 33,597
-  symbols). ``make sim-tloop_det96`` (long) locks after 27,262 symbols from a
-  preload half a symbol off and after 24,582 symbols after a change of form
-  by commit, against 20,000. The detector's zero lies within 0.005 symbol of
-  the states' mean timing (``make sim-tloop_scurve96``), so the misses come
-  from the loop and its preload at the reset gains, not from the detector.
+- ``test_tloop_det.test_reset_mid_traffic_det`` (``make sim-tloop_det``,
+  P = 32). After a reset of 3 cycles in mid-traffic, the determinant form at
+  DGD 0.5 with the states at 45 degrees (300 ppm, 12 dB, seed 9304) locks
+  again after 5,855 symbols with an RMS error of 0.0214 UI (mean -0.011 UI)
+  against the 2% UI target. The RTL equals the model in every cycle, so the
+  miss belongs to the loop at the reset gains, which serve both forms.
 - ``test_tloop_det.test_reset_mid_traffic_trace`` at P = 96
   (``make sim-tloop_det96``, long). After a reset of 3 cycles in mid-traffic
   the trace form locks again with an RMS error of 0.0210 UI (mean -0.018 UI),
