@@ -360,7 +360,7 @@ S-curves come from ``make sim-tloop_scurve`` (small build, in CI) and
 offsets a symbol on a noise-free channel, and the RTL matches the model in
 every cycle. The slope is that of a fit of three harmonics of the symbol rate
 to the whole curve, given relative to the same form's slope at zero DGD. The
-float twin gives the same figures within 0.03.
+float twin gives the same relative slopes within 0.04.
 
 .. list-table:: Detector slope relative to zero DGD, bit-true model on the RTL's EB blocks
    :header-rows: 1
@@ -373,45 +373,45 @@ float twin gives the same figures within 0.03.
      - determinant, large
    * - 0.25
      - X and Y
-     - 0.69
-     - 0.95
+     - 0.65
+     - 0.81
      - 0.70
      - 0.78
    * - 0.25
      - 45 degrees
-     - 0.68
-     - 0.94
+     - 0.71
+     - 1.00
      - 0.72
      - 1.01
    * - 0.5
      - X and Y
-     - -0.01
-     - 1.03
+     - 0.06
+     - 1.05
      - 0.14
      - 1.07
    * - 0.5
      - 45 degrees
-     - 0.02
-     - 1.03
+     - -0.02
+     - 0.96
      - 0.02
      - 1.07
    * - 7.5
      - X and Y
-     - 0.01
-     - 0.95
+     - 0.02
+     - 0.88
      - 0.01
      - 0.90
    * - 7.5
      - 45 degrees
      - 0.00
-     - 1.06
+     - 0.97
      - 0.02
      - 0.98
 
 The determinant form's zero lies within 0.005 symbol of the states' mean
-timing in every case. At zero DGD its slope is 0.71 (small) and 0.61 (large)
+timing in every case. At zero DGD its slope is 0.71 (small) and 1.22 (large)
 of the trace form's on this fit, which weighs the whole curve. The
-specification's 0.82 and 0.70 are the slope at lock.
+specification's 0.82 and 1.40 are the slope at lock.
 
 CI runs one seed of 40,000 symbols at three points in each build
 (``make sim-timing_dgd``, ``make sim-timing_dgd96``):
@@ -428,21 +428,21 @@ CI runs one seed of 40,000 symbols at three points in each build
    * - 500 ppm, 100 kHz
      - X and Y
      - 6,238
-     - 0.0099 UI
+     - 0.0096 UI
      - 11,323
-     - 0.0048 UI
+     - 0.0059 UI
    * - 100 ppm, 1 MHz
      - 45 degrees
-     - 7,744
-     - 0.0169 UI
-     - 11,615
-     - 0.0207 UI (miss)
+     - 7,072
+     - 0.0161 UI
+     - 16,223
+     - 0.0100 UI
    * - 300 ppm, 3 MHz
      - random
-     - 8,447
-     - 0.0135 UI
-     - 33,597 (miss)
-     - 0.0125 UI
+     - 8,223
+     - 0.0132 UI
+     - 11,613
+     - 0.0109 UI
 
 No sample was lost or repeated after lock. The trace form on the same kind
 of channel (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``,
