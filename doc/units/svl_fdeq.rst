@@ -607,7 +607,8 @@ cycle later, so an address presented in the cycle of a pulse reads the
 previous snapshot. The snapshot is zero after reset and is not cleared by
 restart. A write (``tap_we_i``) replaces tap ``tap_addr_i`` at the end of
 its cycle and overrides an accumulation or seed of the same tap in that
-cycle. Addresses 260 to 511 read zero and ignore writes.
+cycle. A write in a cycle with ``restart_i`` high is lost, because the start
+taps win. Addresses 260 to 511 read zero and ignore writes.
 
 Assertions
 ^^^^^^^^^^
