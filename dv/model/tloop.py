@@ -213,7 +213,7 @@ def estimator_shift(p):
 
 def estimator_lag(p):
     """L, the distance in blocks between the tone matrices of the rate estimate."""
-    return 8 if p == 32 else 4
+    return 16 if p == 32 else 4
 
 
 def spectral_line_det(x, y, last, p):
