@@ -67,12 +67,6 @@ Failing tests
   target at the stated gains, where the target is none. The slow average
   peaks at 946 to 1,203, above 512, because the loop slips under that jitter.
   At the reset threshold of 2048 it changes 12 and 14 times.
-- ``test_tloop_det.test_reset_mid_traffic_det`` (``make sim-tloop_det``,
-  P = 32). After a reset of 3 cycles in mid-traffic, the determinant form at
-  DGD 0.5 with the states at 45 degrees (300 ppm, 12 dB, seed 9304) locks
-  again after 5,855 symbols with an RMS error of 0.0214 UI (mean -0.011 UI)
-  against the 2% UI target. The RTL equals the model in every cycle, so the
-  miss belongs to the loop at the reset gains, which serve both forms.
 - ``test_tloop_det.test_reset_mid_traffic_trace`` at P = 96
   (``make sim-tloop_det96``, long). After a reset of 3 cycles in mid-traffic
   the trace form locks again with an RMS error of 0.0210 UI (mean -0.018 UI),

@@ -428,19 +428,19 @@ CI runs one seed of 40,000 symbols at three points in each build
    * - 500 ppm, 100 kHz
      - X and Y
      - 6,238
-     - 0.0096 UI
+     - 0.0095 UI
      - 11,323
      - 0.0059 UI
    * - 100 ppm, 1 MHz
      - 45 degrees
-     - 7,072
-     - 0.0161 UI
+     - 6,240
+     - 0.0172 UI
      - 16,223
      - 0.0100 UI
    * - 300 ppm, 3 MHz
      - random
-     - 8,223
-     - 0.0132 UI
+     - 6,239
+     - 0.0150 UI
      - 11,613
      - 0.0109 UI
 
