@@ -54,6 +54,18 @@ Requirement targets
      - 1.09% (small), 0.82% (large). After the odd-parity relock of the
        large build 2.05% (missed)
      - ``timing-sweep``, ``timing-sweep96``, ``sim-tlock96``
+   * - whole-chain penalty at DGD 0.5 with random states, QPSK, determinant
+       form of the timing detector, seed 1
+     - 0.5 dB
+     - +0.09 dB (twin 10.29 dB, chain 10.38 dB), with the 8-block lag of the
+       rate estimate that preceded the 16-block one
+     - ``ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``
+   * - timing targets at DGD 0.5, determinant form, states at 45 degrees,
+       seed 1 of the grid
+     - 20,000 symbols, none lost, 2% UI
+     - lock by 15,069 symbols, none lost, RMS 1.48% UI at most (see Half a
+       symbol of DGD for the points run)
+     - ``timing-sweep DGD=0.5 FORM=det``, ``timing-sweep96 DGD=0.5 FORM=det``
    * - ADC-to-LLR latency, EB excluded, constant and in a register
      - 200 cycles (large build)
      - 132 (large), 137 (small), equal to ``LATENCY``
@@ -444,7 +456,57 @@ CI runs one seed of 40,000 symbols at three points in each build
      - 11,613
      - 0.0109 UI
 
-No sample was lost or repeated after lock. The trace form on the same kind
+The sweeps ran on seed 1 of the grid, whose principal states sit at 45
+degrees (``COCOTB_TEST_FILTER='test_grid_.*_seed1_dgd0p5_det'``). Every point
+run passes. The small build's 100, 300 and 400 ppm points ran with the 8-block
+lag of the rate estimate and its 500 ppm points with the 16-block lag that
+replaced it, because the 8-block lag left the 500 ppm preload 45 ppm short
+and the lock late. The small build's 200 ppm points, its 300 ppm point at
+3 MHz and seeds 2 to 5 were not run.
+
+.. list-table:: Determinant form at DGD 0.5, 200,000 symbols, seed 1
+   :header-rows: 1
+
+   * - ppm below nominal
+     - fj
+     - small build lock (symbols)
+     - small build RMS error
+     - large build lock (symbols)
+     - large build RMS error
+   * - 100
+     - 100 kHz, 1 MHz, 3 MHz
+     - 7,680, 8,000, 7,776
+     - 0.0121, 0.0132, 0.0111 UI
+     - 11,519, 11,615, 11,615
+     - 0.0077, 0.0094, 0.0078 UI
+   * - 300
+     - 100 kHz, 1 MHz
+     - 6,239, 8,607
+     - 0.0124, 0.0132 UI
+     - 14,589, 15,069
+     - 0.0077, 0.0090 UI
+   * - 400
+     - 100 kHz, 1 MHz, 3 MHz
+     - 7,518, 7,614, 7,454
+     - 0.0134, 0.0148, 0.0132 UI
+     - not in the large grid
+     - 
+   * - 500
+     - 100 kHz, 1 MHz
+     - 14,302, 14,622
+     - 0.0136, 0.0145 UI
+     - not run
+     - 
+
+No sample was lost or repeated after lock. The whole chain at DGD 0.5 with
+random states and rotation (``make ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``,
+the BER setting otherwise) reaches BER 1e-3 at 10.38 dB on the bit-true chain
+model and 10.29 dB on the float twin, a penalty of 0.09 dB. The twin gives
+10.33 dB over three seeds. In the trace form the twin stays at a BER of 0.50
+from 10 to 11 dB, and no seed of the bit-true chain holds pilot lock at
+10 dB (``make ber-sweep DGD=0.5 FORM=trace``, stopped after that point).
+
+The trace form on the same kind
 of channel (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``,
 300 ppm, 100 kHz, states at 45 degrees) never locks in either build. Its lock
 metric stays between 32,437 and 65,535 (0.49 to 1.0) after the preload, and
