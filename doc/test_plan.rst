@@ -611,7 +611,9 @@ These run outside CI, on the bit-true model unless stated.
      - ``sim-timing_sweep`` and ``sim-timing_sweep96``: the timing loop on
        the RTL over 200,000 symbols per point, 100 to 500 ppm, with and
        without timing jitter, including the 75-point target grid of the
-       small build
+       small build. ``DGD=0.5 FORM=det`` runs the grid at that DGD in the
+       determinant form, the seeds' principal states turning from 45 degrees
+       to random and to X and Y
    * - ``cpr-capture``, ``cpr-jitter``, ``cpr-aid``
      - DPLL capture, jitter penalty against the serial model and aid sweeps
    * - ``cpr-reach``, ``cpr-gate``, ``cpr-step``
@@ -626,7 +628,9 @@ These run outside CI, on the bit-true model unless stated.
    * - ``ber-sweep``, ``ber-sweep-16qam``
      - the whole-chain penalty against the twin at BER 1e-3 on the BER
        setting, each point acquiring from reset at its own SNR
-       (``ACQ_SNR`` adds an acquisition at that SNR)
+       (``ACQ_SNR`` adds an acquisition at that SNR, ``DGD`` and ``FORM`` set
+       the DGD and the timing detector form of both chains, ``BER_SEEDS`` the
+       seeds a point)
    * - ``acq-sweep``, ``acq-sweep-16qam``
      - acquisition from reset at the SNR of BER 1e-3, five seeds per format
    * - ``float-chain``
