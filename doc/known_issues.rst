@@ -67,6 +67,17 @@ Failing tests
   target at the stated gains, where the target is none. The slow average
   peaks at 946 to 1,203, above 512, because the loop slips under that jitter.
   At the reset threshold of 2048 it changes 12 and 14 times.
+- Lock at 200 ppm in the determinant form at DGD 0.5
+  (``timing_targets.test_grid_200ppm_3000khz_seed1_dgd0p5_det``,
+  ``make timing-sweep DGD=0.5 FORM=det``, long). On seed 1 (states at 45
+  degrees, 0.0017 UI of jitter at 3 MHz) the small build locks after 22,080
+  symbols against 20,000, then holds 0.0129 UI with none lost. The 1 MHz
+  point of the same seed locks after 15,872 symbols, every other point by
+  14,718.
+- Seeds 2 to 5 of the small build's grid and 2 and 3 of the large build's at
+  DGD 0.5 were not run, and the whole-chain penalty at DGD 0.5 (+0.09 dB)
+  rests on one seed run with the 8-block lag of the rate estimate that the
+  16-block lag replaced (``make ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``).
 - ``test_tloop_det.test_reset_mid_traffic_trace`` at P = 96
   (``make sim-tloop_det96``, long). After a reset of 3 cycles in mid-traffic
   the trace form locks again with an RMS error of 0.0210 UI (mean -0.018 UI),

@@ -57,14 +57,15 @@ Requirement targets
    * - whole-chain penalty at DGD 0.5 with random states, QPSK, determinant
        form of the timing detector, seed 1
      - 0.5 dB
-     - +0.09 dB (twin 10.29 dB, chain 10.38 dB), with the 8-block lag of the
-       rate estimate that preceded the 16-block one
+     - +0.09 dB (twin 10.29 dB, chain 10.38 dB), with the small build's
+       8-block lag of the rate estimate that preceded the 16-block one
      - ``ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``
    * - timing targets at DGD 0.5, determinant form, states at 45 degrees,
        seed 1 of the grid
      - 20,000 symbols, none lost, 2% UI
-     - lock by 15,069 symbols, none lost, RMS 1.48% UI at most (see Half a
-       symbol of DGD for the points run)
+     - lock by 15,069 symbols (large) and by 15,872 symbols (small) but
+       22,080 at 200 ppm and 3 MHz (missed), none lost, RMS at most 1.50%
+       (small) and 0.94% (large) UI
      - ``timing-sweep DGD=0.5 FORM=det``, ``timing-sweep96 DGD=0.5 FORM=det``
    * - ADC-to-LLR latency, EB excluded, constant and in a register
      - 200 cycles (large build)
@@ -457,46 +458,43 @@ CI runs one seed of 40,000 symbols at three points in each build
      - 0.0109 UI
 
 The sweeps ran on seed 1 of the grid, whose principal states sit at 45
-degrees (``COCOTB_TEST_FILTER='test_grid_.*_seed1_dgd0p5_det'``). Every point
-run passes. The small build's 100, 300 and 400 ppm points ran with the 8-block
-lag of the rate estimate and its 500 ppm points with the 16-block lag that
-replaced it, because the 8-block lag left the 500 ppm preload 45 ppm short
-and the lock late. The small build's 200 ppm points, its 300 ppm point at
-3 MHz and seeds 2 to 5 were not run.
+degrees (``COCOTB_TEST_FILTER='test_grid_.*_seed1_dgd0p5_det'``). Seeds 2 to 5
+(small) and 2 and 3 (large) were not run. Every point but one meets the
+targets: at 200 ppm and 3 MHz the small build locks after 22,080 symbols.
 
 .. list-table:: Determinant form at DGD 0.5, 200,000 symbols, seed 1
    :header-rows: 1
 
    * - ppm below nominal
-     - fj
-     - small build lock (symbols)
+     - small build lock at 100 kHz, 1 MHz, 3 MHz (symbols)
      - small build RMS error
      - large build lock (symbols)
      - large build RMS error
    * - 100
-     - 100 kHz, 1 MHz, 3 MHz
-     - 7,680, 8,000, 7,776
-     - 0.0121, 0.0132, 0.0111 UI
+     - 4,896, 6,944, 6,240
+     - 0.0118, 0.0133, 0.0113 UI
      - 11,519, 11,615, 11,615
      - 0.0077, 0.0094, 0.0078 UI
-   * - 300
-     - 100 kHz, 1 MHz
-     - 6,239, 8,607
-     - 0.0124, 0.0132 UI
-     - 14,589, 15,069
-     - 0.0077, 0.0090 UI
-   * - 400
-     - 100 kHz, 1 MHz, 3 MHz
-     - 7,518, 7,614, 7,454
-     - 0.0134, 0.0148, 0.0132 UI
+   * - 200
+     - 6,207, 15,872, 22,080 (miss)
+     - 0.0116, 0.0142, 0.0129 UI
      - not in the large grid
-     - 
+     -
+   * - 300
+     - 6,239, 6,239, 6,239
+     - 0.0112, 0.0128, 0.0114 UI
+     - 14,589, 15,069, 14,397
+     - 0.0077, 0.0090, 0.0083 UI
+   * - 400
+     - 9,726, 10,654, 10,334
+     - 0.0138, 0.0150, 0.0135 UI
+     - not in the large grid
+     -
    * - 500
-     - 100 kHz, 1 MHz
-     - 14,302, 14,622
-     - 0.0136, 0.0145 UI
-     - not run
-     - 
+     - 14,302, 14,622, 14,718
+     - 0.0136, 0.0145, 0.0135 UI
+     - 11,323, 11,323, 11,323
+     - 0.0085, 0.0089, 0.0090 UI
 
 No sample was lost or repeated after lock. The whole chain at DGD 0.5 with
 random states and rotation (``make ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``,

@@ -81,7 +81,7 @@ checks](doc/layout.rst) the sign-off runs.
 | timing lock at 100 to 500 ppm with jitter, 12 dB, small / large | 11,072 / 19,387 symbols | 20,000 symbols | `timing-sweep`, `timing-sweep96` |
 | samples lost or repeated in 200,000 symbols a seed | none | none | `timing-sweep`, `timing-sweep96` |
 | RMS timing error after lock, small / large | 1.09% / 0.82% UI, and 2.05% UI after the large build's odd-parity relock (missed) | 2% UI | `timing-sweep`, `timing-sweep96`, `sim-tlock96` |
-| timing at DGD 0.5, determinant form, seed 1 of the grid, small / large | lock by 14,622 / 15,069 symbols, none lost, RMS at most 1.48% / 0.94% UI | 20,000 symbols, none, 2% UI | `timing-sweep DGD=0.5 FORM=det`, `timing-sweep96 DGD=0.5 FORM=det` |
+| timing at DGD 0.5, determinant form, seed 1 of the grid, small / large | lock by 15,872 / 15,069 symbols but 22,080 at 200 ppm and 3 MHz in the small build (missed), none lost, RMS at most 1.50% / 0.94% UI | 20,000 symbols, none, 2% UI | `timing-sweep DGD=0.5 FORM=det`, `timing-sweep96 DGD=0.5 FORM=det` |
 | whole-chain penalty at DGD 0.5, QPSK, determinant form, one seed | +0.09 dB; the trace form does not lock there | 0.5 dB | `ber-sweep DGD=0.5 FORM=det BER_SEEDS=1` |
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
