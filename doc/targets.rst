@@ -54,6 +54,19 @@ Requirement targets
      - 1.09% (small), 0.82% (large). After the odd-parity relock of the
        large build 2.05% (missed)
      - ``timing-sweep``, ``timing-sweep96``, ``sim-tlock96``
+   * - whole-chain penalty at DGD 0.5 with random states, QPSK, determinant
+       form of the timing detector, seed 1
+     - 0.5 dB
+     - +0.09 dB (twin 10.29 dB, chain 10.38 dB), with the small build's
+       8-block lag of the rate estimate that preceded the 16-block one
+     - ``ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``
+   * - timing targets at DGD 0.5, determinant form, states at 45 degrees,
+       seed 1 of the grid
+     - 20,000 symbols, none lost, 2% UI
+     - lock by 15,069 symbols (large) and by 15,872 symbols (small) but
+       22,080 at 200 ppm and 3 MHz (missed), none lost, RMS at most 1.50%
+       (small) and 0.94% (large) UI
+     - ``timing-sweep DGD=0.5 FORM=det``, ``timing-sweep96 DGD=0.5 FORM=det``
    * - ADC-to-LLR latency, EB excluded, constant and in a register
      - 200 cycles (large build)
      - 132 (large), 137 (small), equal to ``LATENCY``
@@ -428,23 +441,70 @@ CI runs one seed of 40,000 symbols at three points in each build
    * - 500 ppm, 100 kHz
      - X and Y
      - 6,238
-     - 0.0096 UI
+     - 0.0095 UI
      - 11,323
      - 0.0059 UI
    * - 100 ppm, 1 MHz
      - 45 degrees
-     - 7,072
-     - 0.0161 UI
+     - 6,240
+     - 0.0172 UI
      - 16,223
      - 0.0100 UI
    * - 300 ppm, 3 MHz
      - random
-     - 8,223
-     - 0.0132 UI
+     - 6,239
+     - 0.0150 UI
      - 11,613
      - 0.0109 UI
 
-No sample was lost or repeated after lock. The trace form on the same kind
+The sweeps ran on seed 1 of the grid, whose principal states sit at 45
+degrees (``COCOTB_TEST_FILTER='test_grid_.*_seed1_dgd0p5_det'``). Seeds 2 to 5
+(small) and 2 and 3 (large) were not run. Every point but one meets the
+targets: at 200 ppm and 3 MHz the small build locks after 22,080 symbols.
+
+.. list-table:: Determinant form at DGD 0.5, 200,000 symbols, seed 1
+   :header-rows: 1
+
+   * - ppm below nominal
+     - small build lock at 100 kHz, 1 MHz, 3 MHz (symbols)
+     - small build RMS error
+     - large build lock (symbols)
+     - large build RMS error
+   * - 100
+     - 4,896, 6,944, 6,240
+     - 0.0118, 0.0133, 0.0113 UI
+     - 11,519, 11,615, 11,615
+     - 0.0077, 0.0094, 0.0078 UI
+   * - 200
+     - 6,207, 15,872, 22,080 (miss)
+     - 0.0116, 0.0142, 0.0129 UI
+     - not in the large grid
+     -
+   * - 300
+     - 6,239, 6,239, 6,239
+     - 0.0112, 0.0128, 0.0114 UI
+     - 14,589, 15,069, 14,397
+     - 0.0077, 0.0090, 0.0083 UI
+   * - 400
+     - 9,726, 10,654, 10,334
+     - 0.0138, 0.0150, 0.0135 UI
+     - not in the large grid
+     -
+   * - 500
+     - 14,302, 14,622, 14,718
+     - 0.0136, 0.0145, 0.0135 UI
+     - 11,323, 11,323, 11,323
+     - 0.0085, 0.0089, 0.0090 UI
+
+No sample was lost or repeated after lock. The whole chain at DGD 0.5 with
+random states and rotation (``make ber-sweep DGD=0.5 FORM=det BER_SEEDS=1``,
+the BER setting otherwise) reaches BER 1e-3 at 10.38 dB on the bit-true chain
+model and 10.29 dB on the float twin, a penalty of 0.09 dB. The twin gives
+10.33 dB over three seeds. In the trace form the twin stays at a BER of 0.50
+from 10 to 11 dB, and no seed of the bit-true chain holds pilot lock at
+10 dB (``make ber-sweep DGD=0.5 FORM=trace``, stopped after that point).
+
+The trace form on the same kind
 of channel (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``,
 300 ppm, 100 kHz, states at 45 degrees) never locks in either build. Its lock
 metric stays between 32,437 and 65,535 (0.49 to 1.0) after the preload, and
