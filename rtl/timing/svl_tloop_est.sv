@@ -32,6 +32,9 @@ module svl_tloop_est
   localparam int Z_W = 18;
   localparam int ZP_W = 2 * Z_W;
   localparam int ACC_W = 40;
+  // The sum of 2^15 rotations of at most 2^19 fits 36 bits, so the adder is
+  // kept that wide and its value sign-extended, which shortens its carry chain.
+  localparam int ACC_REG_W = 36;
   localparam int R_SHIFT = 16;
   localparam int CORDIC_W = 24;
   localparam int CORDIC_ITER = 16;
@@ -417,8 +420,8 @@ module svl_tloop_est
   // In the determinant form the product registers carry the halves of the
   // matrix inner product, so the accumulator path is the same in both forms.
   logic signed [ZP_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
-  logic signed [ACC_W-1:0] acc_re_q, acc_im_q;
-  logic signed [ZP_W:0] rot_re, rot_im;
+  logic signed [ACC_REG_W-1:0] acc_re_q, acc_im_q;
+  logic signed [ZP_W-R_SHIFT:0] rot_re, rot_im;
 
   always_ff @(posedge clk_i) begin
     if (det_i) begin
@@ -434,8 +437,8 @@ module svl_tloop_est
     end
   end
 
-  assign rot_re = ((ZP_W + 1)'(prod_rr_q) + (ZP_W + 1)'(prod_ii_q)) >>> R_SHIFT;
-  assign rot_im = ((ZP_W + 1)'(prod_ir_q) - (ZP_W + 1)'(prod_ri_q)) >>> R_SHIFT;
+  assign rot_re = (ZP_W - R_SHIFT + 1)'(((ZP_W + 1)'(prod_rr_q) + (ZP_W + 1)'(prod_ii_q)) >>> R_SHIFT);
+  assign rot_im = (ZP_W - R_SHIFT + 1)'(((ZP_W + 1)'(prod_ir_q) - (ZP_W + 1)'(prod_ri_q)) >>> R_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,8 +448,8 @@ module svl_tloop_est
       acc_re_q <= '0;
       acc_im_q <= '0;
     end else if (tag_prod == TAG_SUM || tag_prod == TAG_LAST) begin
-      acc_re_q <= acc_re_q + ACC_W'(rot_re);
-      acc_im_q <= acc_im_q + ACC_W'(rot_im);
+      acc_re_q <= acc_re_q + ACC_REG_W'(rot_re);
+      acc_im_q <= acc_im_q + ACC_REG_W'(rot_im);
     end
   end
 
@@ -490,11 +493,11 @@ module svl_tloop_est
   logic signed [CORDIC_W-1:0] rate_x_q, rate_y_q, end_x_q, end_y_q;
 
   always_ff @(posedge clk_i) begin
-    rate_re_q    <= acc_re_q;
-    rate_im_q    <= acc_im_q;
+    rate_re_q    <= ACC_W'(acc_re_q);
+    rate_im_q    <= ACC_W'(acc_im_q);
     end_re_q     <= ACC_W'(zr_end_q);
     end_im_q     <= ACC_W'(zi_end_q);
-    rate_shift_q <= min_shift(acc_re_q, acc_im_q);
+    rate_shift_q <= min_shift(ACC_W'(acc_re_q), ACC_W'(acc_im_q));
     end_shift_q  <= min_shift(ACC_W'(zr_end_q), ACC_W'(zi_end_q));
   end
 
@@ -599,8 +602,10 @@ module svl_tloop_est
   end
 
   `SVL_ASSERT_INIT(a_solve_depth, SOLVE_STAGES == 21)
-  `SVL_ASSERT(a_acc_range, acc_re_q[ACC_W-1:ACC_W-2] != 2'b01 && acc_re_q[ACC_W-1:ACC_W-2] != 2'b10,
-              clk_i, rst_ni)
+  `SVL_ASSERT(
+      a_acc_range,
+      acc_re_q[ACC_REG_W-1:ACC_REG_W-2] != 2'b01 && acc_re_q[ACC_REG_W-1:ACC_REG_W-2] != 2'b10 && acc_im_q[ACC_REG_W-1:ACC_REG_W-2] != 2'b01 && acc_im_q[ACC_REG_W-1:ACC_REG_W-2] != 2'b10,
+      clk_i, rst_ni)
   `SVL_ASSERT(a_done_known, !done_o || !$isunknown({delta_o, centre_o}), clk_i, rst_ni)
 
 endmodule
