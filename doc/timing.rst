@@ -94,7 +94,7 @@ Small build
    ``svl_cd``          3be2be2 2,234,264 463,075   +46    +20    FFT rotation product
    ``svl_interp``      3be2be2 419,371   64,923    +94    +391   Farrow Horner step
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
-   ``svl_tloop``       32f3c60 151,992   21,545    +113.5 +244.9 spectral-line estimator
+   ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
    ``svl_eq``          807081d 2,992,777 343,212   +203   +78    tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
    ``svl_cpr``         fb1c673 1,048,442 230,096   +152   +1     integral step into the block-start phase
@@ -110,6 +110,9 @@ Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 8,040,148 cells, 1,273,115 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
+
+The ``svl_tloop`` row is the unit with the determinant form of the detector,
+which tripled its cells. The other rows and the sums above predate it.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
 for 2,750 ps. ``svl_demap`` has 2 ps to spare on its leaky noise average,
@@ -202,9 +205,11 @@ Misses and gaps
   meets the clock with 203 ps to spare.
 - The whole design has not been synthesized as one run at either build, and
   the small build has not been run bottom-up (``make synth P=32``).
-- The ``svl_tloop`` row at P = 96 predates the acquisition time-out after a
-  loss of lock, with which ``make synth-unit UNIT=svl_tloop P=96`` gives
-  +58.2 ps on the same estimator path. The ``svl_foe`` row at P = 32 predates
+- The ``svl_tloop`` row at P = 96 predates the determinant form of the
+  detector. With it, ``make synth-unit UNIT=svl_tloop P=96`` on ``74be736``
+  gives 1,288,879 cells (149,617 registers) and +39.2 ps report slack
+  (+179.6 ps estimate) on the estimator's sample copies into the product
+  stage. The ``svl_foe`` row at P = 32 predates
   the two changes that closed its derotation at P = 96 and was not run again.
 - Every figure here predates the last change to ``svl_pkg``, which widened
   the sideband and configuration structures, and none has been run again
