@@ -3,7 +3,10 @@
 
 Writes dv/mutants/table.tsv. Half of the lines come from control logic and half
 from the datapath. Rows already in the table are kept, new draws only add rows.
+With --unit, the new rows come from that one unit folder, for a unit whose own
+tests have just passed.
 """
+import argparse
 import random
 import re
 import subprocess
@@ -19,6 +22,7 @@ SEED = "serval-dsp mutants"
 UNIT_TEST = {
     "fe": "fe", "cd": "cd", "timing": "timing", "eq": "eq", "foe": "foe",
     "cpr": "cpr", "pilot": "pilot", "demap": "demap", "regs": "regs", "mon": "regs",
+    "fdeq": "fdeq",
 }
 
 # Fault operators, in a fixed order: (name, pattern, replacement).
@@ -46,11 +50,13 @@ SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|typedef\b|input\b
                   r"\)|assert|cover|initial\b|genvar\b|for\b)")
 
 
-def candidates():
+def candidates(folder=None):
     rows = []
     for path in sorted((ROOT / "rtl").glob("*/*.sv")):
         unit = path.parent.name
         if unit not in UNIT_TEST or path.name.endswith("_pkg.sv"):
+            continue
+        if folder is not None and path.parent != folder:
             continue
         depth = 0
         for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -80,18 +86,19 @@ def shuf(lines, count):
     return [line for line in out.splitlines() if line]
 
 
-def main(total):
+def main(total, folder=None, count=None):
     existing = []
     if TABLE.exists():
         existing = [line for line in TABLE.read_text().splitlines()
                     if line and not line.startswith("#")]
     taken = {tuple(line.split("\t")[1:3]) for line in existing}
-    pool = [c for c in candidates() if tuple(c.split("\t")[:2]) not in taken]
-    want = total - len(existing)
+    pool = [c for c in candidates(folder) if tuple(c.split("\t")[:2]) not in taken]
+    want = max(count if folder is not None else total - len(existing), 0)
     picked = []
     for kind in ("control", "data"):
         lines = [c for c in pool if c.endswith("\t" + kind)]
-        picked += shuf(lines, (want + (kind == "control")) // 2)
+        if want:
+            picked += shuf(lines, (want + (kind == "control")) // 2)
     chooser = random.Random(SEED)
     rows = []
     # Ids of retired rows are never reused.
@@ -116,4 +123,15 @@ def main(total):
 
 
 if __name__ == "__main__":
-    sys.exit(main(int(sys.argv[1]) if len(sys.argv) > 1 else 30))
+    parser = argparse.ArgumentParser()
+    parser.add_argument("total", nargs="?", type=int, default=30,
+                        help="rows the table should hold after a draw across all units")
+    parser.add_argument("--unit", help="unit folder to add rows from, for example rtl/fdeq")
+    parser.add_argument("--count", type=int, default=10, help="rows to add with --unit")
+    args = parser.parse_args()
+    folder = None
+    if args.unit:
+        folder = (ROOT / args.unit).resolve()
+        if folder.parent != ROOT / "rtl" or folder.name not in UNIT_TEST:
+            parser.error(f"{args.unit}: not a unit folder with a test in UNIT_TEST")
+    sys.exit(main(args.total, folder, args.count))
