@@ -500,3 +500,82 @@ async def test_tap_access_during_update(dut):
     model = models[0]
     forced = [f for f in model.flips if f["update"] is None]
     assert len(forced) >= 4, f"{len(forced)} refresh transforms after four tap writes"
+
+
+def joint_decisions(sc):
+    """Model run of the scenario, with the phase, statistic and action of every sequence decision."""
+    seen = []
+    decide = fa.Sequence.decide
+
+    def record(seq, cfg, disp, match, p):
+        phase = seq.phase
+        action = decide(seq, cfg, disp, match, p)
+        seen.append((phase, match, action))
+        return action
+
+    fa.Sequence.decide = record
+    try:
+        want, models = run_model(sc)
+    finally:
+        fa.Sequence.decide = decide
+    return want, models, [(match, action) for phase, match, action in seen if phase == fa.PHASE_JOINT]
+
+
+@cocotb.test()
+async def test_correlation_threshold(dut):
+    """Joint CMA decisions on a correlation limit that sits between the common statistics."""
+    p = build_p(dut)
+    rng = np.random.default_rng(101)
+    sc = Scenario(rng, p, 1200, idle_every=70)
+
+    # Statistics at P = 32 are multiples of four, mostly 16 to 24 here. A limit of 21 re-seeds on
+    # 24 and keeps the taps on 20, so an error of four on either side changes the sequence.
+    limit = 21
+    thresh = -(-limit * 65536 // (2 * (p - fa.CORR_LAG)))
+    sc.cfg = [fdeq_cfg(dd_en=0, cma_x_updates=1, cma_xy_updates=1, corr_thresh=thresh)] * sc.cycles
+    want, models, joint = joint_decisions(sc)
+    got = await run_dut(dut, sc)
+    compare(sc, got, want)
+    check_stat(sc, got, models[-1])
+    reseeds = sum(action == "reseed" for _, action in joint)
+    dut._log.info("joint decisions (statistic, action): %s", joint)
+    assert reseeds >= 2 and len(joint) - reseeds >= 1, f"{reseeds} re-seeds in {len(joint)} joint decisions"
+    assert sum(abs(match - limit) < 4 for match, _ in joint) >= 4, "too few statistics next to the limit"
+
+
+def tap_changes(sc):
+    """Model run of the scenario, with the cycle of every change of the working taps."""
+    seen = []
+    change = fa.FdeqModel._change
+
+    def record(model, c):
+        seen.append(c)
+        change(model, c)
+
+    fa.FdeqModel._change = record
+    try:
+        want, models = run_model(sc)
+    finally:
+        fa.FdeqModel._change = change
+    return want, models, seen
+
+
+@cocotb.test()
+async def test_tap_write_on_seed(dut):
+    """A tap write in the cycle of the Y seed drops the update that seeded, like any other write."""
+    p = build_p(dut)
+    rng = np.random.default_rng(103)
+    sc = Scenario(rng, p, 700, idle_every=70)
+    sc.cfg = [fdeq_cfg(cma_x_updates=1, cma_xy_updates=1000)] * sc.cycles
+    _, _, seeds = tap_changes(sc)
+    assert seeds, "no Y seed in the scenario"
+
+    c = seeds[0]
+    sc.tap_we[c], sc.tap_addr[c], sc.tap_wdata[c] = 1, 2 * fa.TAPS + 9, (300 << 16) | (0xFFFF & -450)
+    sc.tap_snap[c + 40] = 1
+    want, models, changes = tap_changes(sc)
+    assert changes.count(c) == 2, f"changes in cycles {changes}, expected two in cycle {c}"
+    got = await run_dut(dut, sc)
+    compare(sc, got, want)
+    check_banks(models)
+    assert any(f["update"] is None for f in models[0].flips if f["cycle"] > c), "no refresh after the write"
