@@ -31,7 +31,8 @@ all: lint test elab
 # tests reach at P = 32. The cover points are read from the runs on both
 # simulators. test-verilator runs every test on Verilator, outside CI.
 COV_TESTS := regs_strobe regs top_diff top_rinit top_reset top_noise_start \
-  cd cordic_rotate cpr cpr_aid cpr_qam cpr_float demap eq fe pilot pilot_sync timing tlock
+  cd cordic_rotate cpr cpr_aid cpr_qam cpr_float demap eq fe pilot pilot_sync timing tlock \
+  fdeq_filt regs_fd pilot_fd
 
 # The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
 # all pass, then one closing count of all test results.
