@@ -121,8 +121,9 @@ def quantize(z, rms, width, rng=None, noise=0.0):
 PILOT_STAT_LAG = 4  # cycles from a pilot input block to its stat_o
 
 
-def lat_pilot(p):
-    return (256 + p - 1) // p + 6
+def lat_pilot(p, eq_fd=False):
+    from model import pilot
+    return pilot.lat_pilot(p, eq_fd)
 
 
 class ChainModel:
@@ -133,8 +134,9 @@ class ChainModel:
     struct fields). epoch and restart are the register block's outputs per cycle.
     """
 
-    def __init__(self, p):
+    def __init__(self, p, eq_fd=False):
         self.p = p
+        self.eq_fd = bool(eq_fd)
 
     def front(self, lanes, epoch, cfgs, restart, coef=None, trace=None):
         from model.cd import CdModel
@@ -184,15 +186,18 @@ class ChainModel:
         A beat carries the cycle its block entered the demapper. With tready held high it is on
         the AXI4-Stream port six cycles later, and demap.fifo_cycles gives drops under backpressure.
         """
-        from model import cpr, demap, eq, foe, pilot
+        from model import cpr, demap, eq, fdeq_adapt, foe, pilot
         p, cycles = self.p, len(lanes) if eb is None else len(eb)
         restart = np.zeros(cycles, dtype=bool) if restart is None else np.asarray(restart, dtype=bool)
         if eb is None:
             eb = self.front(lanes, epoch, cfgs, restart, coef, trace)
             restart = self.back_restart
-        lp = lat_pilot(p)
-        eq_model, foe_model, cpr_model = eq.EqModel(p), foe.FoeModel(p), cpr.CprModel(p)
-        pilot_model, demap_model = pilot.PilotModel(p), demap.DemapModel(p)
+        lp = lat_pilot(p, self.eq_fd)
+        eq_model = fdeq_adapt.FdeqModel(p) if self.eq_fd else eq.EqModel(p)
+        foe_model, cpr_model = foe.FoeModel(p), cpr.CprModel(p, self.eq_fd)
+        pilot_model, demap_model = pilot.PilotModel(p, self.eq_fd), demap.DemapModel(p)
+        if trace is not None:
+            trace["units"] = {"eq": eq_model, "cpr": cpr_model, "pilot": pilot_model}
         eq_out, foe_out, cpr_out, cpr_err, pilot_out = {}, {}, {}, {}, {}
         beats = []
         cpr_state = {"pending": None, "restart": False, "epoch": None, "cfg": None}
@@ -207,11 +212,16 @@ class ChainModel:
             data = eb[c].data
             inp = {"valid": bool(eb[c].valid), "epoch": int(eb[c].epoch), "x": (data[0], data[1]),
                    "y": (data[2], data[3])}
-            err = cpr_err.get(c - eq.ACC_STAGE)
-            eq_out[c + eq.LAT] = eq_model.cycle(c, inp, err, dict(cfg["eq"], mod=cfg["mod"]),
-                                                restart=bool(restart[c]))
-            if trace is not None:
-                trace.setdefault("eq", []).append(eq_out[c + eq.LAT])
+            if self.eq_fd:
+                eq_out[c] = self._fdeq_cycle(eq_model, inp, cpr_err.pop(c, None), cfg, bool(restart[c]))
+                if trace is not None:
+                    trace.setdefault("eq", []).append(eq_out[c])
+            else:
+                err = cpr_err.get(c - eq.ACC_STAGE)
+                eq_out[c + eq.LAT] = eq_model.cycle(c, inp, err, dict(cfg["eq"], mod=cfg["mod"]),
+                                                    restart=bool(restart[c]))
+                if trace is not None:
+                    trace.setdefault("eq", []).append(eq_out[c + eq.LAT])
 
             # frequency offset
             rec = eq_out.pop(c, None)
@@ -233,14 +243,18 @@ class ChainModel:
                     cpr_state["epoch"], cpr_state["cfg"] = rec["epoch"], dict(cfg["cpr"], mod=cfg["mod"])
                 pending = cpr_state["pending"]
                 if pending is not None:
-                    self._cpr_block(cpr_model, pending, rec, cpr_out, cpr_err, trace, cpr_state["cfg"]["mod"])
+                    self._cpr_block(cpr_model, pending, rec, cpr_out, cpr_err, trace, cpr_state["cfg"]["mod"],
+                                    self.eq_fd)
                 if cpr_state["restart"]:
                     cpr_model.restart()
                     cpr_state["restart"] = False
                 cpr_state["pending"] = dict(rec, cycle=c, cfg=cpr_state["cfg"])
             elif rec is not None:
                 cpr_out[c + cpr.LAT_OUT] = {"valid": False, "epoch": rec["epoch"]}
-                cpr_err[c + cpr.LAT_ERR] = {"valid": False, "epoch": rec["epoch"]}
+
+                # the four error cycles of a marked block go on through idles
+                if not self.eq_fd:
+                    cpr_err[c + cpr.LAT_ERR] = {"valid": False, "epoch": rec["epoch"]}
 
             # pilot sync, whose records stay open while a slip may still rewrite them
             pilot_state["restart"] |= bool(restart[c])
@@ -281,18 +295,44 @@ class ChainModel:
                 beats.append({"cycle": c, "tdata": tdata, "tuser": tuser})
         return {"beats": beats, "eb": eb}
 
+    def _fdeq_cycle(self, model, inp, err, cfg, restart):
+        """One cycle of svl_fdeq with the error ports of that cycle; its record in the EQ form."""
+        inp = dict(inp, cfg=cfg["fdeq"], mod=cfg["mod"], restart=restart, tap_snap=False, tap_addr=0, tap_we=False,
+                   tap_wdata=0)
+        if err is None:
+            inp.update(err_valid=False, err_epoch=0, err_phase=0, err_x=None, err_y=None)
+        else:
+            inp.update(err_valid=True, err_epoch=err["epoch"], err_phase=err["phase"], err_x=err["x"],
+                       err_y=err["y"])
+        rec = model.cycle(inp)
+        if rec["valid"]:
+            rec["out"] = (rec["x"], rec["y"])
+        return rec
+
     @staticmethod
-    def _cpr_block(model, block, nxt, out, err, trace, next_mod):
+    def _cpr_block(model, block, nxt, out, err, trace, next_mod, eq_fd=False):
         from model import cpr
         (x, y) = block["out"]
+        mark = bool(block.get("mark")) if eq_fd else False
         result, errors, phase = model.block((x, y), nxt["out"], block["mode"], block["ph0"], block["dw"],
-                                            block["cfg"], next_mod, cycle=block["cycle"])
+                                            block["cfg"], next_mod, cycle=block["cycle"], mark=mark)
         c = block["cycle"]
         out[c + cpr.LAT_OUT] = {"valid": True, "epoch": block["epoch"], "out": result}
         if trace is not None:
             trace.setdefault("cpr", []).append(result)
-        err[c + cpr.LAT_ERR] = {"valid": True, "epoch": block["epoch"], "x": errors[0], "y": errors[1],
-                                "phase": phase}
+        if not eq_fd:
+            err[c + cpr.LAT_ERR] = {"valid": True, "epoch": block["epoch"], "x": errors[0], "y": errors[1],
+                                    "phase": phase}
+            return
+
+        # a marked block returns a quarter of its lanes per cycle
+        if mark:
+            quarter = len(x[0]) // 4
+            for part in range(4):
+                lanes = slice(part * quarter, (part + 1) * quarter)
+                err[c + cpr.LAT_ERR + part] = {
+                    "valid": True, "epoch": block["epoch"], "phase": part,
+                    "x": (errors[0][0][lanes], errors[0][1][lanes]), "y": (errors[1][0][lanes], errors[1][1][lanes])}
 
 
 def config_from_word(word, structs=None):
@@ -303,7 +343,7 @@ def config_from_word(word, structs=None):
     structs = structs or pkg_structs()
     top = unpack_struct(structs["cfg_t"], word)
     unit = {name: unpack_struct(structs[f"cfg_{name}_t"], top[name])
-            for name in ("fe", "cd", "tl", "eq", "foe", "cpr", "pilot", "demap")}
+            for name in ("fe", "cd", "tl", "eq", "fdeq", "foe", "cpr", "pilot", "demap")}
     fe = unit["fe"]
     deskew = [(fe["deskew"] >> (5 * lane)) & 31 for lane in range(4)]
     return {
@@ -311,6 +351,6 @@ def config_from_word(word, structs=None):
         "fe": FeConfig(deskew, fe["dc_en"], fe["dc_shift"], fe["agc_en"], fe["agc_target"], fe["agc_shift"]),
         "cd": unit["cd"],
         "tl": TloopConfig(**unit["tl"]),
-        "eq": unit["eq"], "foe": unit["foe"], "cpr": unit["cpr"], "pilot": unit["pilot"],
+        "eq": unit["eq"], "fdeq": unit["fdeq"], "foe": unit["foe"], "cpr": unit["cpr"], "pilot": unit["pilot"],
         "demap": unit["demap"],
     }
