@@ -10,7 +10,7 @@ from model.chain import ChainModel, config_from_word
 from model.demap import fifo_cycles
 from model.ebuf import Output
 from tb import regs
-from tb.bus import pkg_structs, unpack, unpack_cplx
+from tb.bus import pkg_structs, unpack, unpack_cplx, unpack_struct
 from tb.scenario import TopSettings, channel_config, program, top_p
 from tb.top_env import LAT_DEMAP, LANES, TopEnv
 
@@ -60,12 +60,19 @@ class Recorder:
 
 
 # RTL RECORDS
+SIDE_LAYOUT = {False: pkg_structs()["side_t"], True: pkg_structs()["sym_side_t"]}
+
+
+def side_fields(word, sym):
+    return unpack_struct(SIDE_LAYOUT[sym], word)
+
+
 def side_bits(word, sym):
-    """valid, epoch of side_t, or of sym_side_t with mode and usable below them."""
+    """valid and epoch of a side_t or sym_side_t word."""
     if word is None:
         return None, None
-    shift = 3 if sym else 0
-    return (word >> (shift + 1)) & 1, (word >> shift) & 1
+    fields = side_fields(word, sym)
+    return fields["valid"], fields["epoch"]
 
 
 def samples(rows, name, width, count, c):
@@ -203,10 +210,11 @@ def first_back_mismatch(rec, trace, beats, p):
         text = pair(index, got, want["out"][0], want["out"][1])
         if text:
             return "eq", text
-        side = (got[1], (got[4] >> 1) & 3, got[4] & 1)
-        if side != (want["epoch"], want["mode"], want["usable"]):
-            return "eq", f"block {index} (cycle {got[0]}): epoch, mode, usable {side}, expected " \
-                         f"{(want['epoch'], want['mode'], want['usable'])}"
+        fields = side_fields(got[4], True)
+        side = (got[1], fields["mode"], fields["usable"], fields["mark"])
+        expect = (want["epoch"], want["mode"], want["usable"], want.get("mark", 0))
+        if side != expect:
+            return "eq", f"block {index} (cycle {got[0]}): epoch, mode, usable, mark {side}, expected {expect}"
     for index, (got, want) in enumerate(zip(foe_rtl, foe_model)):
         text = pair(index, got, want["out"][0], want["out"][1])
         if text:
@@ -276,10 +284,10 @@ class Replay:
         return len(self.rows["epoch"])
 
 
-def compare(rec, p, log):
+def compare(rec, p, log, eq_fd=False):
     """Whole chain from the ADC lanes, and the back half alone from the RTL EB output after a front mismatch."""
     lanes, epoch, cfgs, restart, coef = model_inputs(rec, p)
-    chain = ChainModel(p)
+    chain = ChainModel(p, eq_fd)
     trace = {}
     result = chain.run(lanes, epoch, cfgs, restart=restart, coef=coef, trace=trace)
     front = first_front_mismatch(rec, trace, result["eb"], p)
