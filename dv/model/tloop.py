@@ -194,8 +194,9 @@ def detector_det(block_x, block_y, history, p):
                        sat16(h_re >> (es - 3)), sat16(h_im >> (es - 3)))
 
 
-def detector_output(re_im_det):
-    return re_im_det[1] >> 6
+def detector_output(re_im_det, p):
+    """D, with the shift that brings its slope at lock nearest that of S."""
+    return re_im_det[1] >> (6 if p == 32 else 5)
 
 
 def det_share(re_im_det):
@@ -251,15 +252,15 @@ def inner_product(c, old):
 
 
 def solve_det(acc, z_last, p):
-    """Preload of the determinant form: acc turns by L blocks of the timing rate, Z at twice the rate, and no
-    parity term."""
+    """Preload of the determinant form: acc turns by L blocks of the timing rate, and z_last, the sum of the
+    phasors of blocks E-2 to E, at twice the rate from the middle of block E-1. No parity term."""
     _, d_ext, _ = latencies(p, det=True)
     lag = estimator_lag(p)
     rot = to_signed(cordic_angle(*acc), ANGLE_W)
     ph = cordic_angle(*z_last)
     k = round((1 << 20) / (lag * p))
     d0 = min(max((-rot * k + (1 << 15)) >> 16, 0), DELTA_MAX)
-    phl = (ph + (((2 * d_ext - 1) * rot) >> clog2(lag))) % (1 << ANGLE_W)
+    phl = (ph + (((2 * d_ext + 1) * rot) >> clog2(lag))) % (1 << ANGLE_W)
     return d0, ((-phl) % (1 << ANGLE_W)) * 16
 
 
@@ -334,6 +335,7 @@ class Tloop:
         self.count = 0
         self.lag = []
         self.acc = [0, 0]
+        self.z_recent = []  # phasors of the last three blocks of the acquisition
         self.last_u = (0j, 0j)
         self.updates = 0
         self.acq_done = False
@@ -487,8 +489,11 @@ class Tloop:
                     else:
                         self.acc[0] += (z[0] * old[0] + z[1] * old[1]) >> 16
                         self.acc[1] += (z[1] * old[0] - z[0] * old[1]) >> 16
+                self.z_recent = (self.z_recent + [z])[-3:]
                 if n == last:
                     self.z_last = z
+                    if det:
+                        self.z_last = (sum(v[0] for v in self.z_recent), sum(v[1] for v in self.z_recent))
                     self.mode = SOLVE
                     self.pulse = (c + latencies(self.p, det)[0], 0)
                     self.pulse_det = det
@@ -514,7 +519,7 @@ class Tloop:
             entries = detector_det(eb_x, eb_y, self.history, self.p) if det else None
             s, self.history = gardner(eb_x, eb_y, self.history, self.p)
             if det:
-                s = detector_output(entries)
+                s = detector_output(entries, self.p)
             if self.mode in (WAIT, TRACK) and self.track_from is not None and c >= self.track_from:
                 self.mode = TRACK
                 self.filter_queue.append((c + latencies(self.p, det)[2] - 3, s, gains))

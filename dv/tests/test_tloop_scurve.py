@@ -112,7 +112,7 @@ def scurves(stim, rec, rows):
                 key = round(np.mean(tau - np.round(tau)) * 2 * SCURVE_OFFSETS) / (2 * SCURVE_OFFSETS)
                 key = ((key + 0.5) % 1.0) - 0.5
                 block = np.stack([x, y])
-                values = (gardner(x, y, history, p)[0], detector_output(detector_det(x, y, history, p)),
+                values = (gardner(x, y, history, p)[0], detector_output(detector_det(x, y, history, p), p),
                           float_chain.timing_error(block, float_cfg["trace"]),
                           float_chain.timing_error(block, float_cfg["det"]))
                 for k, value in enumerate(values):
