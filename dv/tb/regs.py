@@ -77,6 +77,8 @@ FDEQ_REGS = (FDEQ_CTRL, FDEQ_CMA_LEN, FDEQ_CONV, FDEQ_RDE_LEN, FDEQ_CORR)
 BUILD_EQ_FD = 1 << 24
 U_LOG2_MIN = 5  # FDEQ_CTRL.U_LOG2 is stored within 5 .. 8
 U_LOG2_MAX = 8
+LAT_FDEQ = 40
+DET_LOCK_ON, DET_LOCK_OFF = 24576, 28672  # TL_LOCK thresholds of the determinant form
 
 # CTRL AND STATUS BITS
 COMMIT = 1 << 0
@@ -92,6 +94,7 @@ EPOCH = 1 << 4
 LOS = 1 << 5
 CPR_LOCK_X = 1 << 6
 CPR_LOCK_Y = 1 << 7
+TED_DET = 1 << 1
 IRQ_DROP = 1 << 0
 IRQ_LOS = 1 << 3
 IRQ_CPR_LOSS = 1 << 4
@@ -114,7 +117,7 @@ def lat_pilot(p, eq_fd=False):
 
 
 def latency(p, eq_fd=False):
-    return 10 + 40 + 10 + 2 + (40 if eq_fd else 10) + 8 + 37 + lat_pilot(p, eq_fd) + 6
+    return 10 + 40 + 10 + 2 + (LAT_FDEQ if eq_fd else 10) + 8 + 37 + lat_pilot(p, eq_fd) + 6
 
 
 def frame_len(p):

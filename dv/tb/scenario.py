@@ -29,6 +29,9 @@ class TopSettings:
     settle: int = 128  # cycles between lock and the compared window
     cma_x: int = 32  # X-only CMA updates, shortened to keep the simulation short
     cma_xy: int = 32
+    eq_fd: bool = False  # frequency-domain equalizer build, run with the determinant form
+    dgd: float = 0.0  # symbols, between principal states at a random state of polarization
+    fd_step: int = None  # FDEQ_CTRL step shift of CMA and DD-LMS, RDE one finer; reset values when None
 
 
 def top_p(dut):
@@ -36,9 +39,12 @@ def top_p(dut):
 
 
 def channel_config(p, s):
+    if s.dgd:
+        rotation, states = "random", "random"
+    else:
+        rotation, states = channel.rotation_matrix(np.deg2rad(s.rotation_deg)), None
     return channel.ChannelConfig(
-        p=p, mod="qpsk", spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm,
-        rotation=channel.rotation_matrix(np.deg2rad(s.rotation_deg)),
+        p=p, mod="qpsk", spacing=s.spacing, cd_t2=s.cd_t2, ppm=s.ppm, rotation=rotation, psp=states, dgd=s.dgd,
         freq_offset=s.freq_offset, linewidth_t=s.linewidth_t, snr_db=s.snr_db)
 
 
@@ -131,7 +137,16 @@ async def program(env, s, coefficients=channel.full_band_cd_coefficients):
         await env.load_coefficients(coefficients(s.cd_t2, env.p, ppm=s.ppm))
         await env.write(regs.CD_CTRL, 0)
     await env.write(regs.PILOT_CTRL, (await env.read(regs.PILOT_CTRL) & ~0x1FF) | s.spacing)
-    await env.write(regs.EQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
+    if s.eq_fd:
+        await env.write(regs.FDEQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
+        if s.fd_step is not None:
+            ctrl = await env.read(regs.FDEQ_CTRL) & 0xFF
+            await env.write(regs.FDEQ_CTRL, ctrl | regs.fields(cma=(s.fd_step, 8), dd=(s.fd_step, 16),
+                                                                rde=(s.fd_step + 1, 24)))
+        await env.write(regs.TL_CTRL, await env.read(regs.TL_CTRL) | regs.TED_DET)
+        await env.write(regs.TL_LOCK, regs.fields(on=(regs.DET_LOCK_ON, 0), off=(regs.DET_LOCK_OFF, 16)))
+    else:
+        await env.write(regs.EQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
     commit_cycle = env.cycle
     await env.commit(swap=bool(s.cd_t2))
 
@@ -153,6 +168,7 @@ async def bring_up(dut, s, log, chan_out=None, chan_cfg=None, setup=None):
     """
     p = top_p(dut)
     env = TopEnv(dut, p, seed=s.seed)
+    env.eq_fd = s.eq_fd
     if chan_out is None:
         chan_out = channel.run(chan_cfg or channel_config(p, s), s.blocks, seed=s.seed)
     epochs = EpochProbe(env)
@@ -228,10 +244,12 @@ def check_qpsk_stream(env, chan_out, beats, spacing, log, exchanged=False):
     return offsets
 
 
-def check_unit_delays(p, delays):
+def check_unit_delays(p, delays, eq_fd=False):
     """Each unit's passage against its budget; the EB may add residency to its two cycles."""
     budget = {name: lat for name, _, _, lat in BOUNDARIES if lat is not None}
-    budget["pilot"] = regs.lat_pilot(p)
+    if eq_fd:
+        budget["eq"] = regs.LAT_FDEQ
+    budget["pilot"] = regs.lat_pilot(p, eq_fd)
     budget["out"] = LAT_DEMAP
     wrong = {name: (delays[name], want) for name, want in budget.items()
              if delays[name] != want and not (name == "eb" and delays[name] > want)}
@@ -255,7 +273,8 @@ async def measure_latency(env, epochs, log):
     register = await env.read(regs.LATENCY)
     delays = epochs.unit_delays()
     log.info("latency measured %d, register %d, per unit %s", measured, register, delays)
-    check_unit_delays(env.p, delays)
-    assert measured == register == regs.latency(env.p), \
-        f"latency measured {measured}, register {register}, budget {regs.latency(env.p)}"
+    eq_fd = getattr(env, "eq_fd", False)
+    check_unit_delays(env.p, delays, eq_fd)
+    assert measured == register == regs.latency(env.p, eq_fd), \
+        f"latency measured {measured}, register {register}, budget {regs.latency(env.p, eq_fd)}"
     return measured
