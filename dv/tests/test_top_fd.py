@@ -10,8 +10,8 @@ from tb.top_env import EpochProbe, TopEnv
 from test_top_bittrue import Recorder, compare, save_record, stop_recording
 
 LATENCY_LIMIT = 200  # cycles, large build
-RECORD_CYCLES = 700  # from reset at P = 96, through the first marked blocks and bank flips
-STEP_SHIFT = 11  # FD CMA and DD-LMS step shift at which the small build's chain model converges
+RECORD_CYCLES = {32: 2000, 96: 700}  # from reset, through the relock, marked blocks and bank flips
+STEP_SHIFT = 11  # FD CMA and DD-LMS step shift at which the small build's chain model converged on seed 3
 FD_TAPS, FD_CENTRE, START_TAP = 65, 32, 16384
 SKEW = 12  # symbols, the pilot unit's X/Y reach in the FD builds
 
@@ -123,10 +123,10 @@ async def recorded_link(dut, s, record_cycles=None):
 
 
 @cocotb.test()
-async def test_top_fd_steps_bittrue(dut):
-    """DGD 2.5 symbols from reset at FD step shift 11: lock, data, latency, and the chain model bit for bit."""
+async def test_top_fd_bittrue(dut):
+    """The bring-up of test_top_fd_qpsk from reset, every unit boundary against the chain model."""
     p = top_p(dut)
-    await recorded_link(dut, fd_settings(p, fd_step=step_shift(p), lock_limit=6000))
+    await recorded_link(dut, fd_settings(p, blocks=RECORD_CYCLES[p] + 1500), RECORD_CYCLES[p])
 
 
 def tap_word(name, tap):
@@ -150,8 +150,10 @@ async def test_top_fd_skew(dut):
     log = dut._log
     p = top_p(dut)
 
-    # No DGD and no rotation, so the start spikes need no adaptation
-    s = fd_settings(p, seed=7, blocks=6000, dgd=0.0, rotation_deg=0.0, freq_offset=1e-4, lock_limit=4000)
+    # No DGD and no rotation, so the start spikes need no adaptation. The spike does no matched filtering,
+    # so the SNR is raised to keep the window free of noise errors.
+    s = fd_settings(p, seed=7, blocks=6000, dgd=0.0, rotation_deg=0.0, freq_offset=1e-4, snr_db=25.0,
+                    lock_limit=4000)
 
     async def freeze(env, chan_out):
         await env.write(regs.FDEQ_CTRL, await env.read(regs.FDEQ_CTRL) | 1)

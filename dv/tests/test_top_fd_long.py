@@ -7,7 +7,7 @@ from tb import regs
 from tb.ber import MOD_16QAM
 from tb.scenario import bring_up, check_qpsk_stream, locked_snapshot, measure_latency, top_p
 from tb.top_env import LANES, pack_lane_blocks
-from test_top_fd import check_aligned, fd_link, fd_settings, step_shift
+from test_top_fd import check_aligned, fd_link, fd_settings, recorded_link, step_shift
 from test_top_gaps import CycleProbe, commit_on_idle, reset_and_restart
 from test_top_qam import QAM16_FOE, check_bits, decode
 from test_top_reset import relock_to_data
@@ -24,6 +24,13 @@ def long_settings(p, **changes):
 
 
 # LONG DGD
+@cocotb.test()
+async def test_fd_steps_bittrue(dut):
+    """DGD 2.5 symbols from reset at the finer FD steps: lock, data, latency, and the chain model bit for bit."""
+    p = top_p(dut)
+    await recorded_link(dut, fd_settings(p, fd_step=step_shift(p), lock_limit=6000))
+
+
 @cocotb.test()
 async def test_fd_dgd_2_5_qpsk(dut):
     """DGD 2.5 symbols from reset at the reset steps, QPSK (the large build's run of top_fd)."""

@@ -15,3 +15,9 @@ top_fd_long_PARAMS := P=32 EQ_FD=1
 top_fd_long96_TOP := svl_top
 top_fd_long96_MODULE := test_top_fd_long
 top_fd_long96_PARAMS := P=96 EQ_FD=1
+
+# X-only dispersion, X restarts, DD-LMS and pilot lock of the FD chain model on the channel of top_fd at
+# each step shift (about 2 minutes per step shift, no simulator)
+.PHONY: fd-steps
+fd-steps:
+	PYTHONPATH=dv:dv/tests $(PYTHON) -m tb.fd_steps --steps 9 10 11 12
