@@ -845,6 +845,79 @@ merged into this tree.
        at 29.6 and 29.7 dB, and the two outputs leave 8 symbols apart.
      - 390 s
 
+Frequency-domain builds at the top
+----------------------------------
+
+The chain model takes ``eq_fd``. It then runs the cycle model of
+``dv/model/fdeq_adapt.py`` in place of the 15-tap equalizer, returns the P
+errors of every marked block from the CPR model over the four cycles that
+follow it at P/4 lanes a cycle, and runs the pilot model with its reach of
+12 symbols at ``lat_pilot(P) + 1``. With ``eq_fd`` clear it gives the same
+beats as before, bit for bit.
+
+The top-level FD tests set ``TL_CTRL.TED_DET`` with the determinant form's
+lock thresholds (``TL_LOCK`` 24576 and 28672) and the blind phases
+``FDEQ_CMA_LEN`` 64 X-only and 16 joint updates. The channel is that of the
+top-level set-up with a DGD of 2.5 symbols at a random state of
+polarization. The equalizer steps keep their reset values unless a test
+names others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - test
+     - checks
+   * - ``sim-top_fd``
+     - ``test_top_fd_qpsk``
+     - From reset: ``BUILD.EQ_FD``, the latency of the first commit and of a
+       commit after lock equal to ``LATENCY`` and every unit at its budget
+       (the equalizer at 40 cycles, the pilot unit at ``lat_pilot(P) + 1``),
+       hard decisions equal to the transmitted bits, and X and Y aligned on
+       the same transmitted symbol with coinciding pilot flags in every beat.
+   * - ``sim-top_fd``
+     - ``test_top_fd_bittrue``
+     - The same bring-up recorded from reset for 2,000 cycles, through the CD
+       commit with a bank swap, the relock, the marked blocks and the bank
+       flips. The whole chain against the chain model at every unit boundary
+       (the equalizer's mark bit included) and on every beat.
+   * - ``sim-top_fd``
+     - ``test_top_fd_skew``
+     - No DGD or rotation, 25 dB, ``FDEQ_CTRL.FREEZE`` set. After the relock
+       the Y filter's spike is moved from tap 32 to tap 8 through the FD tap
+       window, so Y leaves the equalizer 12 symbols ahead of X. Timing and
+       pilot lock, hard decisions equal to the transmitted bits, and X and Y
+       aligned in every beat.
+   * - ``sim-top_fd96``
+     - ``test_top_fd_large_bittrue``
+     - ``test_top_fd_bittrue`` at P = 96 for 700 cycles.
+   * - ``sim-top_fd_long``, ``sim-top_fd_long96`` (long)
+     - ``test_fd_steps_bittrue``
+     - ``test_top_fd_qpsk`` at ``MU_CMA_SHIFT`` and ``MU_DD_SHIFT`` 11
+       (12 at P = 96) with ``MU_RDE_SHIFT`` one finer, recorded from reset to
+       the end of the compared window and then against the chain model.
+   * - ``sim-top_fd_long``, ``sim-top_fd_long96`` (long)
+     - ``test_fd_dgd_2_5_qpsk``, ``test_fd_dgd_7_5_qpsk``,
+       ``test_fd_dgd_10_qpsk``, ``test_fd_dgd_7_5_16qam``,
+       ``test_fd_dgd_10_16qam``
+     - The whole-chain impairments (2.5 T^2 of dispersion, random rotation
+       and states, 0.002/T offset, linewidth 2e-5/T, 300 ppm) at DGD 7.5 and
+       10 symbols, QPSK at 16 dB and 16QAM at 30 dB with the 16QAM bring-up
+       writes, at the finer steps. Data equality and X/Y alignment. The DGD
+       2.5 run repeats ``test_top_fd_qpsk`` at the reset steps for P = 96.
+   * - ``sim-top_fd_long``, ``sim-top_fd_long96`` (long)
+     - ``test_fd_latency_swap_los``
+     - Latency after lock, a relock, a switch to 16QAM, a CD bank swap whose
+       first new-epoch block leaves the EB right behind an idle, a loss of
+       signal of 200 blocks with recovery, and a reset in mid-traffic, each
+       followed by data equality and X/Y alignment.
+   * - ``fd-steps`` (long, chain model only)
+     -
+     - The FD start-up on the channel of ``sim-top_fd`` at step shifts 9 to
+       12: X-only dispersion, X restarts, the update at which DD-LMS starts
+       and the first cycle with both pilots locked.
+
+
 Cover points
 ------------
 
