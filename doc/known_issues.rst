@@ -85,6 +85,23 @@ Failing tests
   (``make sim-tloop_det96``, long). After a reset of 3 cycles in mid-traffic
   the trace form locks again with an RMS error of 0.0210 UI (mean -0.018 UI),
   the large build's thin margin at the reset gains described above.
+- FD builds at the reset equalizer steps (``test_top_fd.test_top_fd_qpsk``,
+  ``make sim-top_fd``). At P = 32, DGD 2.5 symbols at a random state of
+  polarization, 16 dB and the determinant form, the timing loop locks about
+  500 cycles after the relock, but the equalizer never leaves X-only CMA, so
+  DD-LMS and pilot lock are not reached. The RTL equals the chain model bit
+  for bit on the same bring-up (``test_top_fd.test_top_fd_bittrue``). On the
+  chain model with the same channel, ``MU_CMA_SHIFT`` 9 keeps the X-only
+  dispersion at a mean of about 10,100 over 139 updates (lowest 5,854),
+  against ``CONV_THRESH`` 4096, with two X restarts and no DD-LMS. At step
+  shift 11 the dispersion falls to a mean of 4,249 over the last 16 X-only
+  updates, DD-LMS starts at update 95 and both pilots lock at cycle 3,084
+  (``make fd-steps FD_STEPS="9 11"``, 5,000 cycles each). That margin is
+  thin: an RTL run at step shift 11 was still in X-only CMA 4,700 cycles
+  after reset (``test_top_fd_long.test_fd_steps_bittrue``, not run to its
+  end). The reset steps and the dispersion test of the FD builds are a
+  setting to revisit, not a fault of the RTL. The large build was not run to
+  lock.
 - ``test_timing_dgd_trace.test_dgd_trace_300ppm_100khz``
   (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``, long).
   The trace form at DGD 0.5 never locks in either build, as expected of the

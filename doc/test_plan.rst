@@ -877,20 +877,23 @@ names others.
        the same transmitted symbol with coinciding pilot flags in every beat.
    * - ``sim-top_fd``
      - ``test_top_fd_bittrue``
-     - The same bring-up recorded from reset for 2,000 cycles, through the CD
-       commit with a bank swap, the relock, the marked blocks and the bank
-       flips. The whole chain against the chain model at every unit boundary
-       (the equalizer's mark bit included) and on every beat.
+     - The same bring-up recorded from reset to 1,500 cycles after the
+       relock, through the first marked blocks and bank flips, the CD commit
+       with a bank swap and the relock, and a further commit. ``BUILD.EQ_FD``
+       and the latency of both commits equal to ``LATENCY`` with every unit
+       at its budget. The whole chain against the chain model at every unit
+       boundary (the equalizer's mark bit included) and on every beat.
    * - ``sim-top_fd``
      - ``test_top_fd_skew``
      - No DGD or rotation, 25 dB, ``FDEQ_CTRL.FREEZE`` set. After the relock
        the Y filter's spike is moved from tap 32 to tap 8 through the FD tap
        window, so Y leaves the equalizer 12 symbols ahead of X. Timing and
        pilot lock, hard decisions equal to the transmitted bits, and X and Y
-       aligned in every beat.
+       aligned in every beat, with the pilot grids of the two inputs found
+       12 symbols apart.
    * - ``sim-top_fd96``
      - ``test_top_fd_large_bittrue``
-     - ``test_top_fd_bittrue`` at P = 96 for 700 cycles.
+     - ``test_top_fd_bittrue`` at P = 96, to 300 cycles after the relock.
    * - ``sim-top_fd_long``, ``sim-top_fd_long96`` (long)
      - ``test_fd_steps_bittrue``
      - ``test_top_fd_qpsk`` at ``MU_CMA_SHIFT`` and ``MU_DD_SHIFT`` 11

@@ -10,7 +10,7 @@ from tb.top_env import EpochProbe, TopEnv
 from test_top_bittrue import Recorder, compare, save_record, stop_recording
 
 LATENCY_LIMIT = 200  # cycles, large build
-RECORD_CYCLES = {32: 2000, 96: 700}  # from reset, through the relock, marked blocks and bank flips
+RECORD_CYCLES = {32: 1500, 96: 300}  # after the relock, which follows the marked blocks and first bank flips
 STEP_SHIFT = 11  # FD CMA and DD-LMS step shift at which the small build's chain model converged on seed 3
 FD_TAPS, FD_CENTRE, START_TAP = 65, 32, 16384
 SKEW = 12  # symbols, the pilot unit's X/Y reach in the FD builds
@@ -19,7 +19,7 @@ SKEW = 12  # symbols, the pilot unit's X/Y reach in the FD builds
 def fd_settings(p, **changes):
     """QPSK at a modest DGD on a random state of polarization, blind phases shortened."""
     values = dict(seed=3, blocks=9000, cd_t2=1.5, ppm=300.0, dgd=2.5, freq_offset=1e-3, linewidth_t=2e-5,
-                  snr_db=16.0, eq_fd=True, cma_x=64, cma_xy=16, lock_limit=3000, check_cycles=600)
+                  snr_db=16.0, eq_fd=True, cma_x=64, cma_xy=16, lock_limit=2500, check_cycles=600)
     if p == 96:
         values.update(seed=5, check_cycles=300)
     values.update(changes)
@@ -79,7 +79,8 @@ async def test_top_fd_qpsk(dut):
 async def recorded_link(dut, s, record_cycles=None):
     """Bring-up from reset with every unit boundary recorded, compared with the chain model at the end.
 
-    Without record_cycles the run goes on to lock and checks data, X/Y alignment and latency first.
+    With record_cycles the latency is checked after them, else the run goes on to lock and checks latency,
+    data and X/Y alignment.
     """
     log = dut._log
     p = top_p(dut)
@@ -94,6 +95,7 @@ async def recorded_link(dut, s, record_cycles=None):
 
     if record_cycles is not None:
         await env.clocks(record_cycles)
+        await check_build_latency(env, epochs, log)
     else:
         while True:
             await env.clocks(s.poll)
@@ -175,6 +177,13 @@ async def test_top_fd_skew(dut):
     assert words == [START_TAP << 16, 0], f"Y taps 8 and 32 read {words} after the writes"
     took = await wait_pilot_lock(env, s, log)
     log.info("timing and pilot lock %d cycles after the tap writes", took)
+
+    # The pilot grids found on the two inputs must lie 12 symbols apart
+    pilot = (await env.snapshot())[regs.SNAP_PILOT]
+    offsets = (pilot >> 8) & 0xFF, (pilot >> 16) & 0xFF
+    apart = (offsets[0] - offsets[1]) % s.spacing
+    log.info("pilot offsets X %d, Y %d", *offsets)
+    assert apart in (SKEW, s.spacing - SKEW), f"pilot offsets X {offsets[0]}, Y {offsets[1]} are not {SKEW} apart"
     await env.clocks(s.settle)
 
     start = len(env.collect())

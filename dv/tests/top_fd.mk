@@ -18,6 +18,7 @@ top_fd_long96_PARAMS := P=96 EQ_FD=1
 
 # X-only dispersion, X restarts, DD-LMS and pilot lock of the FD chain model on the channel of top_fd at
 # each step shift (about 2 minutes per step shift, no simulator)
+FD_STEPS ?= 9 10 11 12
 .PHONY: fd-steps
 fd-steps:
-	PYTHONPATH=dv:dv/tests $(PYTHON) -m tb.fd_steps --steps 9 10 11 12
+	PYTHONPATH=dv:dv/tests $(PYTHON) -m tb.fd_steps --steps $(FD_STEPS)
