@@ -893,7 +893,8 @@ names others.
        12 symbols apart.
    * - ``sim-top_fd96``
      - ``test_top_fd_large_bittrue``
-     - ``test_top_fd_bittrue`` at P = 96, to 300 cycles after the relock.
+     - ``test_top_fd_bittrue`` at P = 96 without dispersion (no CD set to
+       load), to 400 cycles after the relock.
    * - ``sim-top_fd_long``, ``sim-top_fd_long96`` (long)
      - ``test_fd_steps_bittrue``
      - ``test_top_fd_qpsk`` at ``MU_CMA_SHIFT`` and ``MU_DD_SHIFT`` 11
@@ -920,6 +921,34 @@ names others.
        12: X-only dispersion, X restarts, the update at which DD-LMS starts
        and the first cycle with both pilots locked.
 
+
+
+These runs gave the following results on the simulator of record, on a
+shared machine. The long targets were not run to their end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - run time
+   * - ``sim-top_fd``
+     - 2 of 3 pass and ``test_top_fd_qpsk`` fails as listed (no lock within
+       2,500 cycles of the commit, X-only CMA throughout). 2,133 cycles and
+       1,964 beats equal to the chain model, latency 168 cycles for both
+       commits, equal to ``LATENCY``. With the 12-symbol skew both pilots
+       lock 328 cycles after the tap writes at offsets 1 and 53, and 19,200
+       symbols per polarization equal the transmitted ones.
+     - 268 s of CPU
+   * - ``sim-top_fd96``
+     - 1 of 1 passes. 755 cycles and 591 beats equal to the chain model,
+       latency 163 cycles for both commits, equal to ``LATENCY``.
+     - 161 s of CPU
+   * - ``fd-steps`` (``FD_STEPS="9 11"``)
+     - Step shift 9: X-only dispersion about 10,100 on average over 139
+       updates, two X restarts, no DD-LMS. Step shift 11: DD-LMS from update
+       95, both pilots locked at cycle 3,084.
+     - two runs of 5,000 cycles, not timed
 
 Cover points
 ------------

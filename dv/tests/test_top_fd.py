@@ -10,7 +10,7 @@ from tb.top_env import EpochProbe, TopEnv
 from test_top_bittrue import Recorder, compare, save_record, stop_recording
 
 LATENCY_LIMIT = 200  # cycles, large build
-RECORD_CYCLES = {32: 1500, 96: 300}  # after the relock, which follows the marked blocks and first bank flips
+RECORD_CYCLES = {32: 1500, 96: 400}  # after the relock, which follows the marked blocks and first bank flips
 STEP_SHIFT = 11  # FD CMA and DD-LMS step shift at which the small build's chain model converged on seed 3
 FD_TAPS, FD_CENTRE, START_TAP = 65, 32, 16384
 SKEW = 12  # symbols, the pilot unit's X/Y reach in the FD builds
