@@ -82,6 +82,7 @@ checks](doc/layout.rst) the sign-off runs.
 | samples lost or repeated in 200,000 symbols a seed | none | none | `timing-sweep`, `timing-sweep96` |
 | RMS timing error after lock, small / large | 1.09% / 0.82% UI, and 2.05% UI after the large build's odd-parity relock (missed) | 2% UI | `timing-sweep`, `timing-sweep96`, `sim-tlock96` |
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
+| ADC-to-LLR latency, FD builds, small / large | 168 / 163 cycles, equal to `LATENCY`, measured at two commits; at the reset FD steps the small build never leaves X-only CMA (missed) and the large build was not run to lock | 200 cycles (large) | `sim-top_fd`, `sim-top_fd96` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
