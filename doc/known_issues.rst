@@ -97,11 +97,14 @@ Failing tests
   shift 11 the dispersion falls to a mean of 4,249 over the last 16 X-only
   updates, DD-LMS starts at update 95 and both pilots lock at cycle 3,084
   (``make fd-steps FD_STEPS="9 11"``, 5,000 cycles each). That margin is
-  thin: an RTL run at step shift 11 was still in X-only CMA 4,700 cycles
-  after reset (``test_top_fd_long.test_fd_steps_bittrue``, not run to its
-  end). The reset steps and the dispersion test of the FD builds are a
+  thin. The RTL run at step shift 11 with the bring-up's relock was still in
+  X-only CMA 6,000 cycles after the commit
+  (``test_top_fd_long.test_fd_steps_bittrue``, ``make sim-top_fd_long``,
+  long). The reset steps and the dispersion test of the FD builds are a
   setting to revisit, not a fault of the RTL. The large build was not run to
-  lock.
+  lock, and the other long FD runs (DGD 7.5 and 10, 16QAM, latency across
+  reset, relock and mode change, the CD swap on an EB idle and the loss of
+  signal) were not run.
 - ``test_timing_dgd_trace.test_dgd_trace_300ppm_100khz``
   (``make sim-timing_dgd_trace`` and ``make sim-timing_dgd_trace96``, long).
   The trace form at DGD 0.5 never locks in either build, as expected of the
