@@ -924,7 +924,8 @@ names others.
 
 
 These runs gave the following results on the simulator of record, on a
-shared machine. The long targets were not run to their end.
+shared machine. Of the long targets only ``test_fd_steps_bittrue`` was run,
+at P = 32.
 
 .. list-table::
    :header-rows: 1
@@ -944,6 +945,10 @@ shared machine. The long targets were not run to their end.
      - 1 of 1 passes. 755 cycles and 591 beats equal to the chain model,
        latency 163 cycles for both commits, equal to ``LATENCY``.
      - 161 s of CPU
+   * - ``sim-top_fd_long``, ``test_fd_steps_bittrue`` only
+     - Fails as listed: timing lock, but X-only CMA throughout the 6,000
+       cycles after the commit at step shift 11.
+     - 300 s of CPU
    * - ``fd-steps`` (``FD_STEPS="9 11"``)
      - Step shift 9: X-only dispersion about 10,100 on average over 139
        updates, two X restarts, no DD-LMS. Step shift 11: DD-LMS from update
