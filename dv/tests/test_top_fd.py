@@ -76,23 +76,8 @@ async def test_top_fd_qpsk(dut):
     check_aligned(env, beats, offsets, log)
 
 
-async def recorded_link(dut, s, record_cycles=None):
-    """Bring-up from reset with every unit boundary recorded, compared with the chain model at the end.
-
-    With record_cycles the latency is checked after them, else the run goes on to lock and checks latency,
-    data and X/Y alignment.
-    """
-    log = dut._log
-    p = top_p(dut)
-    env = TopEnv(dut, p, seed=s.seed)
-    env.eq_fd = True
-    chan_out = channel.run(channel_config(p, s), s.blocks, seed=s.seed)
-    rec = Recorder(dut)
-    epochs = EpochProbe(env)
-    await env.start()
-    env.load(chan_out)
-    commit_cycle = await program(env, s)
-
+async def checked_window(env, s, chan_out, epochs, commit_cycle, record_cycles, log):
+    """The lock wait and checks of the recorded run, or record_cycles and the latency alone."""
     if record_cycles is not None:
         await env.clocks(record_cycles)
         await check_build_latency(env, epochs, log)
@@ -115,6 +100,30 @@ async def recorded_link(dut, s, record_cycles=None):
         beats = env.collect()[start:]
         check_aligned(env, beats, check_qpsk_stream(env, chan_out, beats, s.spacing, log), log)
 
+
+async def recorded_link(dut, s, record_cycles=None):
+    """Bring-up from reset with every unit boundary recorded, compared with the chain model at the end.
+
+    With record_cycles the latency is checked after them, else the run goes on to lock and checks latency,
+    data and X/Y alignment. A failed check is raised after the comparison.
+    """
+    log = dut._log
+    p = top_p(dut)
+    env = TopEnv(dut, p, seed=s.seed)
+    env.eq_fd = True
+    chan_out = channel.run(channel_config(p, s), s.blocks, seed=s.seed)
+    rec = Recorder(dut)
+    epochs = EpochProbe(env)
+    await env.start()
+    env.load(chan_out)
+    commit_cycle = await program(env, s)
+
+    failure = None
+    try:
+        await checked_window(env, s, chan_out, epochs, commit_cycle, record_cycles, log)
+    except AssertionError as error:
+        failure = error
+
     await stop_recording(dut, rec)
     log.info("recorded %d cycles, record saved to %s", len(rec), save_record(rec))
     front, back, got, want = compare(rec, p, log, eq_fd=True)
@@ -122,6 +131,8 @@ async def recorded_link(dut, s, record_cycles=None):
     assert front is None, f"front half parts at {front[0]}, cycle {front[1]}: {front[2]}"
     assert back is None, f"back half parts at {back[0]}: {back[1]}"
     assert got == want, f"{got} beats from the RTL, {want} from the model"
+    if failure is not None:
+        raise failure
 
 
 @cocotb.test()
