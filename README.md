@@ -84,6 +84,7 @@ checks](doc/layout.rst) the sign-off runs.
 | timing at DGD 0.5, determinant form, seed 1 of the grid, small / large | lock by 15,872 / 15,069 symbols but 22,080 at 200 ppm and 3 MHz in the small build (missed), none lost, RMS at most 1.50% / 0.94% UI | 20,000 symbols, none, 2% UI | `timing-sweep DGD=0.5 FORM=det`, `timing-sweep96 DGD=0.5 FORM=det` |
 | whole-chain penalty at DGD 0.5, QPSK, determinant form, one seed | +0.09 dB; the trace form does not lock there | 0.5 dB | `ber-sweep DGD=0.5 FORM=det BER_SEEDS=1` |
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
+| ADC-to-LLR latency, FD builds, small / large | 168 / 163 cycles, equal to `LATENCY`, measured at two commits; at the reset FD steps the small build never leaves X-only CMA (missed) and the large build was not run to lock | 200 cycles (large) | `sim-top_fd`, `sim-top_fd96` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
