@@ -18,30 +18,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# HARD BLOCKS
-# A unit laid out over its own sub-modules names one folder per block, each
-# with the abstract of the routed block, its timing model per corner and its GDS.
-PNR_BLOCKS ?=
-export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.lef))
-export ADDITIONAL_GDS = $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*.gds))
-export WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_WC.lib))
-export BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(wildcard $(block)/*_BC.lib))
-# The platform's grid stops with an error at the supply pins of such a block.
-# The blocks have a pin on every routing track of their edges, so the cells
-# and the top's straps keep further off them than off a register file.
-ifneq ($(strip $(PNR_BLOCKS)),)
-export PDN_TCL = $(PNR_SOURCE_DIR)/block_pdn.tcl
-export MACRO_PLACE_HALO = 8 8
-export MACRO_ROWS_HALO_X = 6
-export MACRO_ROWS_HALO_Y = 6
-export POST_PDN_TCL = $(PNR_SOURCE_DIR)/block_halo.tcl
-# The final report's IR drop analysis stops on the supply pins of the
-# blocks, which the grid does not reach, so it is skipped. The report check
-# counts those pins instead.
-export PWR_NETS_VOLTAGES =
-export GND_NETS_VOLTAGES =
-endif
-
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
