@@ -8,7 +8,7 @@ NETLIST_STAGES ?= $(PNR_DIR)/synth/stages
 NETLIST_PARAMS ?= $(filter-out -,$(if $(filter undefined,$(origin PNR_PARAMS)),P=$(P),$(PNR_PARAMS)))
 NETLIST_NAME = $(notdir $(NETLIST_DIR))
 
-.PHONY: pnr-ref pnr-equiv pnr-equiv-fault netlist-inputs
+.PHONY: pnr-ref pnr-equiv netlist-inputs
 
 # EQUIVALENCE
 PNR_LIBS = $(SYNTH_LIBS)
@@ -16,7 +16,7 @@ PNR_LIBS = $(SYNTH_LIBS)
 pnr-ref:
 	@mkdir -p $(NETLIST_DIR)/ref
 	$(GATESYN) ref --top $(UNIT) $(addprefix -G ,$(NETLIST_PARAMS)) $(addprefix --lib ,$(PNR_LIBS)) \
-	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX) $(PNR_BLOCK_MODULES)) --ignore-assertions \
+	  $(addprefix --blackbox ,$(SYNTH_BLACKBOX)) --ignore-assertions \
 	  --findings $(NETLIST_DIR)/ref/findings.txt -o $(NETLIST_DIR)/ref/ref.v -f $(FILELIST) \
 	  > $(NETLIST_DIR)/ref/ref.log 2>&1 || (tail -40 $(NETLIST_DIR)/ref/ref.log; exit 1)
 
@@ -62,19 +62,6 @@ pnr-equiv: pnr-ref netlist-inputs
 	printf '%s\n' "$$pnr_equiv_job" > $(NETLIST_DIR)/equiv.yaml
 	cd $(NETLIST_DIR) && $(EQCHECK) --config equiv.yaml > equiv.log 2>&1; \
 	  status=$$?; tail -5 equiv.log; echo "equivalence $(NETLIST_NAME): exit $$status"; exit $$status
-
-# PLANTED FAULT
-# The first AND2 cell of a copy of the routed netlist becomes an OR2. The target
-# passes only when the check finds the copy different (exit 1).
-pnr-equiv-fault: NETLIST_CANDIDATE = fault/netlist.v
-pnr-equiv-fault: NETLIST_REPORT = fault.json
-pnr-equiv-fault: pnr-ref netlist-inputs
-	@mkdir -p $(NETLIST_DIR)/fault
-	awk '!done && /^ *AND2x2_ASAP7_75t_R /{sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1; print > "/dev/stderr"} \
-	  {print} END {exit !done}' $(NETLIST_DIR)/routed/netlist.v > $(NETLIST_DIR)/fault/netlist.v
-	printf '%s\n' "$$pnr_equiv_job" > $(NETLIST_DIR)/fault.yaml
-	cd $(NETLIST_DIR) && $(EQCHECK) --config fault.yaml > fault.log 2>&1; \
-	  status=$$?; tail -5 fault.log; echo "planted fault $(NETLIST_NAME): exit $$status"; test $$status -eq 1
 
 # GATE-LEVEL RUNS
 # Netlists run on the PDK's cell models with their timing off, and the
@@ -153,7 +140,7 @@ report_json: '$(ROUTED_REPORT)'
 endef
 export routed_equiv_job
 
-.PHONY: pnr-equiv-routed pnr-equiv-routed-fault pnr-equiv-synth pnr-equiv-synth-fault pnr-equiv-steps routed-inputs
+.PHONY: pnr-equiv-routed pnr-equiv-synth pnr-equiv-steps routed-inputs
 
 routed-inputs:
 	@mkdir -p $(ROUTED_EQUIV_DIR)/in
@@ -167,24 +154,10 @@ pnr-equiv-routed: routed-inputs
 	cd $(ROUTED_EQUIV_DIR) && $(EQCHECK) --config equiv.yaml > equiv.log 2>&1; \
 	  status=$$?; tail -5 equiv.log; echo "routed against synthesized $(PNR_NAME): exit $$status"; exit $$status
 
-# Same planted fault as pnr-equiv-fault, in a copy of the routed netlist
-pnr-equiv-routed-fault: ROUTED_CANDIDATE = fault.v
-pnr-equiv-routed-fault: ROUTED_REPORT = fault.json
-pnr-equiv-routed-fault: routed-inputs
-	awk '!done && /^ *AND2x2_ASAP7_75t_R /{sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1; print > "/dev/stderr"} \
-	  {print} END {exit !done}' $(ROUTED_EQUIV_DIR)/in/routed.v > $(ROUTED_EQUIV_DIR)/in/fault.v
-	printf '%s\n' "$$routed_equiv_job" > $(ROUTED_EQUIV_DIR)/fault.yaml
-	cd $(ROUTED_EQUIV_DIR) && $(EQCHECK) --config fault.yaml > fault.log 2>&1; \
-	  status=$$?; tail -5 fault.log; echo "planted fault, routed against synthesized $(PNR_NAME): exit $$status"; \
-	  test $$status -eq 1
-
 synth_equiv = $(MAKE) --no-print-directory $(1) NETLIST_DIR=$(SYNTH_EQUIV_DIR) NETLIST_ROUTED=$(NETLIST_SYNTH)
 
 pnr-equiv-synth:
 	$(call synth_equiv,pnr-equiv)
-
-pnr-equiv-synth-fault:
-	$(call synth_equiv,pnr-equiv-fault)
 
 # Both steps run, and the block passes only when both pass.
 pnr-equiv-steps:

@@ -36,16 +36,9 @@ define synth_run
 	@cat $(3)/summary.txt
 endef
 
-# The top with every unit a black box: the glue between units.
-SYNTH_UNITS = svl_fe svl_cd svl_interp svl_ebuf svl_tloop svl_eq svl_foe svl_cpr svl_pilot svl_demap \
-  svl_regs svl_mon
-
-.PHONY: synth synth-unit synth-glue synth-part synth-whole
+.PHONY: synth synth-unit synth-part
 synth-unit:
 	$(call synth_run,$(UNIT),P=$(P),$(BUILD)/synth/$(UNIT)_P$(P))
-
-synth-glue:
-	$(call synth_run,$(TOP),P=$(P),$(BUILD)/synth/$(TOP)_glue_P$(P),$(SYNTH_MACROS) $(SYNTH_UNITS))
 
 # One row of syn/hierarchy.tsv: RUN names the row, for the build P. A sub-module
 # (a run named unit.part) takes the constraints of a block between registers.
