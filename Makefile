@@ -22,7 +22,7 @@ include tools/pnr.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
-.PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
+.PHONY: all ci lint test elab clean mutants mutants-equiv
 all: lint test elab
 
 # Every test runs on the simulator of record. Line and branch coverage comes
@@ -87,9 +87,6 @@ $(foreach t,$(ALL_TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
   $(eval vbuilt_$(call vkey,$(t)) := 1)$(eval $(call verilator_build,$(t)))))
 $(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 
-test-%: sim-% sim-verilator-%
-	@true
-
 test: $(TESTS:%=sim-%) $(COV_TESTS:%=sim-verilator-%)
 
 .PHONY: test-verilator
@@ -104,11 +101,6 @@ mutants:
 
 mutants-equiv:
 	cd dv/mutants && $(PYTHON) equiv.py $(abspath $(BUILD))/mutants-equiv
-
-# MODELS
-# Floating-point DPLL response and pull-in tables quoted in doc/units/svl_cpr.rst.
-dpll-float:
-	$(PYTHON) dv/model/dpll_float.py
 
 # ELAB
 elab: $(BUILDS:%=elab-%)

@@ -39,11 +39,3 @@ $(foreach t,$(SVA_TESTS),\
 .PHONY: formal-sva
 formal-sva: $(SVA_TESTS:%=sim-%)
 formal: formal-sva
-
-# MUTANT MITERS
-# Survivors that the equivalence checker could not decide are proved by a
-# miter of the unmutated and the mutated module (dv/mutants/equivalent.tsv).
-# make mutants-equiv runs them together with the other equivalence proofs.
-.PHONY: formal-mutants
-formal-mutants:
-	cd dv/mutants && $(PYTHON) equiv.py $(abspath $(BUILD))/formal-mutants --checker miter

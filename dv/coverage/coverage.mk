@@ -6,10 +6,7 @@ COV_MIN ?= 90
 # sim-verilator-<test> run leaves its coverage.dat in its test folder.
 COV_DIR := $(BUILD)/verilator
 
-.PHONY: coverage coverage-report
-coverage: $(COV_TESTS:%=sim-verilator-%)
-	$(MAKE) --no-print-directory coverage-report
-
+.PHONY: coverage-report
 coverage-report:
 	@for t in $(COV_TESTS); do test -s $(COV_DIR)/$$t/coverage.dat || \
 	  { echo "coverage: no data from $$t"; exit 1; }; done

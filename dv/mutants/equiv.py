@@ -105,8 +105,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", nargs="?", default=str(ROOT / "build" / "mutants-equiv"))
     parser.add_argument("--ids", nargs="*", help="check only these rows")
-    parser.add_argument("--checker", help="check only the rows of this checker (miter, eqy, or equiv for the "
-                        "equivalence checker)")
     args = parser.parse_args()
 
     table = {r["id"]: r for r in rows()}
@@ -116,8 +114,6 @@ def main():
             continue
         ident, top, param, reset, checker, free = (line.split("\t") + ["rst_ni", "-", ""])[:6]
         if args.ids and ident not in args.ids:
-            continue
-        if args.checker and args.checker != (checker if checker != "-" else "equiv"):
             continue
         checked += 1
         param = "" if param == "-" else param
