@@ -1,8 +1,13 @@
 # Simulation with Poppy: cocotb tests and the assertion-checked runs.
 
 POPPY ?= poppy
+# Looked up once and passed down, because every make in a mutant copy would
+# otherwise start Python three times to find the same paths.
+ifndef COCOTB_VPI
 COCOTB_VPI := $(shell cocotb-config --lib-name-path vpi icarus)
 COCOTB_GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+endif
+export COCOTB_VPI COCOTB_GPI_USERS
 
 # A failed assertion or $$error makes the simulator exit 1; a failed cocotb test
 # does not, so the results file is read as well.
