@@ -62,14 +62,19 @@ lint-slang-%:
 # Tests with the same top and parameters share one Verilator build. The top's
 # model is compiled without C++ optimization: that takes a sixth of the CPU time
 # of -Os, and its few coverage runs take five times longer, which is far less.
+# A unit's model is compiled in two groups of files, because every further C++
+# file compiles the simulator's headers again. The top keeps Verilator's own
+# grouping, since fewer and larger files of it would need several GB each.
+# Every build takes the simulator's runtime library from one compiler cache.
 vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
 
 define verilator_build
 $(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
 	@mkdir -p $$(@D)
 	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
+	  --ccache $(BUILD)/verilator/ccache \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
-	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0,--groups 2) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
 	@touch $$@
 endef
 

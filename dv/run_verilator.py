@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Build a design on Verilator once, or run one cocotb test module on a build."""
 import argparse
+import fcntl
 import multiprocessing
 import os
+import shutil
 import sys
 
 import cocotb_tools.runner
@@ -18,6 +20,8 @@ def main():
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--cxx-opt", help="C++ optimization level of the model, e.g. 0")
+    parser.add_argument("--ccache", help="compiler cache folder, shared by the builds")
+    parser.add_argument("--groups", help="groups of C++ files of the model (Verilator chooses if not given)")
     parser.add_argument("--module")
     parser.add_argument("--testdir")
     parser.add_argument("--seed", default="1")
@@ -29,21 +33,40 @@ def main():
         # Verilator splits the model into one compile group per core, and the runner would
         # otherwise compile only four of them at a time.
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = multiprocessing.cpu_count()
+        # The runner calls make on Verilator's own makefile, whose settings only a
+        # command-line variable overrides. The runtime library keeps its default
+        # optimization, so that every build can take it from the compiler cache.
+        settings = []
         if args.cxx_opt is not None:
-            # The runner calls make on Verilator's own makefile, whose OPT_* settings
-            # only a command-line variable overrides.
-            level = f"-O{args.cxx_opt}"
-            os.environ["MAKEFLAGS"] = " ".join(
-                filter(None, [os.environ.get("MAKEFLAGS", ""),
-                              f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}"]))
+            settings += [f"OPT_FAST=-O{args.cxx_opt}", f"OPT_SLOW=-O{args.cxx_opt}"]
+        cache = args.ccache and shutil.which("ccache")
+        if cache:
+            os.makedirs(args.ccache, exist_ok=True)
+            os.environ["CCACHE_DIR"] = os.path.abspath(args.ccache)
+            settings.append("OBJCACHE=ccache")
+        os.environ["MAKEFLAGS"] = " ".join(filter(None, [os.environ.get("MAKEFLAGS", "")] + settings))
         params = dict(p.split("=", 1) for p in args.param)
         build_args = ["-f", os.path.abspath(args.filelist), "--assert", "-Wno-fatal",
                       "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",
                       "--x-initial", "unique", "-j", "0"]
         if args.coverage:
             build_args += ["--coverage-line", "--coverage-user"]
+        if args.groups:
+            build_args += ["--output-groups", args.groups]
+        # Builds that start together would all compile the runtime library, so
+        # the first one holds the others back until the cache has it.
+        lock = None
+        if cache:
+            lock = open(os.path.join(args.ccache, "runtime.lock"), "w")
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            if os.path.exists(os.path.join(args.ccache, "runtime.done")):
+                lock.close()
+                lock = None
         runner.build(hdl_toplevel=args.top, parameters=params, build_dir=args.build,
                      build_args=build_args, timescale=("1ns", "1ps"), cwd=os.getcwd())
+        if lock:
+            open(os.path.join(args.ccache, "runtime.done"), "w").close()
+            lock.close()
         return 0
 
     os.makedirs(args.testdir, exist_ok=True)
