@@ -66,10 +66,13 @@ lint-slang-%:
 # file compiles the simulator's headers again. The top keeps Verilator's own
 # grouping, since fewer and larger files of it would need several GB each.
 # Every build takes the simulator's runtime library from one compiler cache.
+# The smallest model is built first and the others wait for it, so that the
+# library is compiled once.
 vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
+VERILATOR_FIRST := $(BUILD)/verilator/$(call vkey,cordic_rotate)/.built
 
 define verilator_build
-$(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
+$(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES) | $(filter-out $(BUILD)/verilator/$(call vkey,$(1))/.built,$(VERILATOR_FIRST))
 	@mkdir -p $$(@D)
 	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
 	  --ccache $(BUILD)/verilator/ccache \

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Build a design on Verilator once, or run one cocotb test module on a build."""
 import argparse
-import fcntl
 import multiprocessing
 import os
 import shutil
@@ -39,8 +38,7 @@ def main():
         settings = []
         if args.cxx_opt is not None:
             settings += [f"OPT_FAST=-O{args.cxx_opt}", f"OPT_SLOW=-O{args.cxx_opt}"]
-        cache = args.ccache and shutil.which("ccache")
-        if cache:
+        if args.ccache and shutil.which("ccache"):
             os.makedirs(args.ccache, exist_ok=True)
             os.environ["CCACHE_DIR"] = os.path.abspath(args.ccache)
             settings.append("OBJCACHE=ccache")
@@ -53,20 +51,8 @@ def main():
             build_args += ["--coverage-line", "--coverage-user"]
         if args.groups:
             build_args += ["--output-groups", args.groups]
-        # Builds that start together would all compile the runtime library, so
-        # the first one holds the others back until the cache has it.
-        lock = None
-        if cache:
-            lock = open(os.path.join(args.ccache, "runtime.lock"), "w")
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            if os.path.exists(os.path.join(args.ccache, "runtime.done")):
-                lock.close()
-                lock = None
         runner.build(hdl_toplevel=args.top, parameters=params, build_dir=args.build,
                      build_args=build_args, timescale=("1ns", "1ps"), cwd=os.getcwd())
-        if lock:
-            open(os.path.join(args.ccache, "runtime.done"), "w").close()
-            lock.close()
         return 0
 
     os.makedirs(args.testdir, exist_ok=True)
