@@ -62,9 +62,10 @@ lint-slang-%:
 # Tests with the same top and parameters share one Verilator build. The top's
 # model is compiled without C++ optimization: that takes a sixth of the CPU time
 # of -Os, and its few coverage runs take five times longer, which is far less.
-# A unit's model is compiled in two groups of files, because every further C++
-# file compiles the simulator's headers again. The top keeps Verilator's own
-# grouping, since fewer and larger files of it would need several GB each.
+# A small-build unit's model is compiled in two groups of files, because every
+# further C++ file compiles the simulator's headers again. The top and the
+# large build keep Verilator's own grouping, since fewer and larger files of
+# them would need several GB each.
 # Every build takes the simulator's runtime library from one compiler cache.
 # The smallest model is built first and the others wait for it, so that the
 # library is compiled once.
@@ -77,7 +78,7 @@ $(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES) | $(filter-out $(BUI
 	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
 	  --ccache $(BUILD)/verilator/ccache \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
-	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0,--groups 2) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0,$(if $(filter P=96,$($(1)_PARAMS)),,--groups 2)) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
 	@touch $$@
 endef
 
