@@ -63,11 +63,10 @@ lint-slang-%:
 # model is compiled without C++ optimization: that takes a sixth of the CPU time
 # of -Os, and its few coverage runs take five times longer, which is far less.
 # A small-build unit's model is compiled in two groups of files, because every
-# further C++ file compiles the simulator's headers again. The top and the
-# large build keep Verilator's own grouping, since fewer and larger files of
-# them would need several GB each.
-# Every build takes the simulator's runtime library from one compiler cache.
-# The smallest model is built first and the others wait for it, so that the
+# further C++ file compiles Verilator's headers again. The top and the large
+# build keep Verilator's own grouping, since fewer and larger files of them
+# would need several GB each. Every build takes Verilator's runtime library
+# from one compiler cache, and the smallest model is built first so that the
 # library is compiled once.
 vkey = $($(1)_TOP)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
 VERILATOR_FIRST := $(BUILD)/verilator/$(call vkey,cordic_rotate)/.built
