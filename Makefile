@@ -22,7 +22,7 @@ include tools/pnr.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
-.PHONY: all ci lint test elab clean dpll-float mutants mutants-equiv
+.PHONY: all ci lint test elab clean mutants mutants-equiv
 all: lint test elab
 
 # Every test runs on the simulator of record. Line and branch coverage comes
@@ -63,16 +63,24 @@ lint-slang-%:
 # Tests with the same top and parameters share one Verilator build. The top's
 # model is compiled without C++ optimization: that takes a sixth of the CPU time
 # of -Os, and its few coverage runs take five times longer, which is far less.
+# A small-build unit's model is compiled in two groups of files, because every
+# further C++ file compiles Verilator's headers again. The top and the large
+# build keep Verilator's own grouping, since fewer and larger files of them
+# would need several GB each. Every build takes Verilator's runtime library
+# from one compiler cache, and the smallest model is built first so that the
+# library is compiled once.
 empty :=
 space := $(empty) $(empty)
 vkey = $($(1)_TOP)$(subst $(space),,$(subst =,,$(addprefix _,$($(1)_PARAMS))))$(if $($(1)_FILELIST),_$(basename $(notdir $($(1)_FILELIST))))
+VERILATOR_FIRST := $(BUILD)/verilator/$(call vkey,cordic_rotate)/.built
 
 define verilator_build
-$(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES)
+$(BUILD)/verilator/$(call vkey,$(1))/.built: $(RTL_SOURCES) | $(filter-out $(BUILD)/verilator/$(call vkey,$(1))/.built,$(VERILATOR_FIRST))
 	@mkdir -p $$(@D)
 	$(PYTHON) dv/run_verilator.py build --coverage --top $($(1)_TOP) --build $$(@D) \
+	  --ccache $(BUILD)/verilator/ccache \
 	  --filelist $(or $($(1)_FILELIST),$(FILELIST)) $(addprefix --param ,$($(1)_PARAMS)) \
-	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+	  $(if $(filter svl_top,$($(1)_TOP)),--cxx-opt 0,$(if $(filter P=96,$($(1)_PARAMS)),,--groups 2)) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
 	@touch $$@
 endef
 
@@ -90,9 +98,6 @@ $(foreach t,$(ALL_TESTS),$(if $(vbuilt_$(call vkey,$(t))),,\
   $(eval vbuilt_$(call vkey,$(t)) := 1)$(eval $(call verilator_build,$(t)))))
 $(foreach t,$(ALL_TESTS),$(eval $(call verilator_test,$(t))))
 
-test-%: sim-% sim-verilator-%
-	@true
-
 test: $(TESTS:%=sim-%) $(COV_TESTS:%=sim-verilator-%)
 
 .PHONY: test-verilator
@@ -107,11 +112,6 @@ mutants:
 
 mutants-equiv:
 	cd dv/mutants && $(PYTHON) equiv.py $(abspath $(BUILD))/mutants-equiv
-
-# MODELS
-# Floating-point DPLL response and pull-in tables quoted in doc/units/svl_cpr.rst.
-dpll-float:
-	$(PYTHON) dv/model/dpll_float.py
 
 # ELAB
 elab: $(BUILDS:%=elab-%)
