@@ -26,13 +26,13 @@ Running it
 
 .. code-block:: sh
 
-   make coverage BUILD=build_c1
-   make coverage BUILD=build_c1 COV_TESTS="fe demap pilot"
-   make coverage-report BUILD=build_c1 COV_TESTS="fe demap pilot"
+   make sim-verilator-fe sim-verilator-demap BUILD=build_c1
+   make coverage-report BUILD=build_c1 COV_TESTS="fe demap"
 
-The first line runs the tests of ``COV_TESTS`` on Verilator and reports. The
-second line runs a subset. The third merges existing data again without running
-anything, for example after an edit to the exclusion list. The coverage data
+The first line runs tests on Verilator with coverage. The second merges the
+data of the named tests and reports, without running anything, for example
+after an edit to the exclusion list. ``make test`` runs every test of
+``COV_TESTS`` on Verilator, and ``make ci`` reports on them. The coverage data
 stays in the Verilator test folders under ``$(BUILD)/verilator``, and the
 report is also written to ``$(BUILD)/verilator/report.txt`` with every missed
 line and branch arm.

@@ -118,7 +118,7 @@ Carrier recovery
   (``make cpr-gate``), 16QAM steps beyond the plain loop's reach end off the
   step in 3 to 5 of 12 runs per build (``make cpr-step``, no pilots), and the
   float model's pull-in at 19.4 dB can settle 0.0029 cycles per symbol off
-  (``make dpll-float``). The small build's 16QAM bring-up lowers the reopen
+  (``python3 dv/model/dpll_float.py``). The small build's 16QAM bring-up lowers the reopen
   threshold to 512 for this reason.
 - The reset ``CPR_AID.AID_SHIFT`` of 3 suits QPSK only. In 16QAM a noisy
   wrapped lane difference moves the frequency by 0.001/T five blocks later,
@@ -150,7 +150,7 @@ Carrier recovery
   lock first and the aid is re-armed.
 - The integral path ramps with the frequency of three blocks earlier, which
   costs 0.23 dB of extra peaking at P = 32 and Kp = 2^-5 in the float model
-  (``make dpll-float``). The aid reaches the frequency five blocks after the
+  (``python3 dv/model/dpll_float.py``). The aid reaches the frequency five blocks after the
   block it measures, at 0.75 times its nominal gain in the large build.
   Changing l between epochs uses one integral sum twice or skips one. The
   frequency can pass the +/-1/(8T) clamp by one integral step plus one aid

@@ -245,22 +245,11 @@ directly in 27 minutes. The second step of ``svl_cpr_vv`` also gave no
 answer with 10 GB in 330 s. An earlier layout of ``svl_cpr_dpll``
 (``fb1c673``, before the two-rule aid gate) was proved.
 
-A planted fault turns the first AND2 cell of a copy of the candidate into an
-OR2, and the target passes only when the check reports the copy as not
-equivalent.
-
-================================ ======================================= ======================================
-target                           block                                   found
-================================ ======================================= ======================================
-``pnr-equiv-fault``              ``svl_interp``, P = 8                   ``y_o[100]`` in 17 min
-``pnr-equiv-fault``              ``svl_cd_section_f2``                   ``data_o[0]`` in 31 s
-``pnr-equiv-routed-fault``       ``svl_interp_P32``                      ``y_o[1270]`` in 95 s
-``pnr-equiv-routed-fault``       ``svl_eq_grad_P32``                     ``grad_a_o[284]`` in 3 min
-``pnr-equiv-synth-fault``        ``svl_eq_grad_P32``                     ``grad_a_o[284]`` in 13 min
-================================ ======================================= ======================================
-
-The second steps of ``svl_interp`` and ``svl_cpr_rotate`` were not run with
-a planted fault.
+Planted-fault runs of the checker (the first AND2 cell of a copy of the
+candidate turned into an OR2) found the difference in ``svl_interp`` at
+P = 8, ``svl_cd_section_f2``, ``svl_interp_P32`` (routed against
+synthesized) and ``svl_eq_grad_P32`` (both steps). Their make rules are no
+longer part of the flow, so no planted-fault check runs today.
 
 Gate-level simulation
 ---------------------
@@ -351,7 +340,7 @@ Misses
   run on this machine (Synthesis and timing). The unit tests above took 17 to 19 kB a
   cell, which gives 130 to 145 GB for the whole design against the 23 GB of
   the machine. The glue netlist with every unit a black box
-  (``make synth-glue``) renames nets that the top-level tests read
+  (``make synth-part P=32 RUN=glue``) renames nets that the top-level tests read
   (``eb_side``, ``pl_side``, ``epoch``, ``rst_n``), so it cannot stand in.
   Unit tests of ``svl_cd``, ``svl_eq`` and ``svl_cpr`` on netlists would need
   17 to 48 GB and were not run.

@@ -64,7 +64,7 @@ The miter holds the unmutated module as ``u_gold`` and the mutated copy as
 equal in every cycle from reset. ``dv/mutants/miter.py`` writes the mutated
 copy under the name ``<module>_mutant`` and the miter itself, with the ports
 of the module's flattened netlist, and runs SymbiYosys (``smtbmc`` with
-bitwuzla) on it. ``make formal-mutants`` runs these rows alone.
+bitwuzla) on it. ``make mutants-equiv`` runs them.
 
 Output equality alone is not inductive, because a register inside the module
 can differ between the copies for many cycles before an output shows it. The
@@ -207,5 +207,5 @@ Measured with ``/usr/bin/time -v`` on the make targets, on a machine shared
 with other jobs, ``make mutants`` took 111 s and ``make mutants-equiv`` 576 s
 of CPU time. ``make mutants-equiv`` prints the CPU time of each row. The
 miters take 12 s (M38), 71 s (M31) and 266 s (M40), elaboration included
-(``make formal-mutants``, 351 s in all). In M40 about 100 s of it is the
+(351 s in all). In M40 about 100 s of it is the
 elaboration of ``svl_pilot`` and the miter and the rest is the solver.

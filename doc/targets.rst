@@ -114,7 +114,7 @@ floating point, on the same symbols and noise.
 
 The large build keeps the small build's loop bandwidth in Hz. At three times
 the symbol rate the nearest powers of two are Kp = 2^-6 and ``ki_shift`` 8.
-In the small build ``make dpll-float`` gives a response of 187 MHz with
+In the small build ``python3 dv/model/dpll_float.py`` gives a response of 187 MHz with
 15.9 dB of peaking at Kp = 2^-4, and 101 MHz with 0.73 dB at Kp = 2^-5.
 
 .. table:: Capture, SNR (dB) at BER 1e-3, ``make cpr-capture``

@@ -643,8 +643,6 @@ These run outside CI, on the bit-true model unless stated.
      - the monitor readings against the channel and their bounds
    * - ``pn-burst-pick``
      - burst positions with the carrier turn of each
-   * - ``dpll-float``
-     - the floating-point DPLL response and pull-in tables
 
 Frequency-domain equalizer builds
 ---------------------------------

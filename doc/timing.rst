@@ -17,7 +17,7 @@ Flow
 make target                               what it synthesizes
 ========================================= =====================================================
 ``make synth-unit UNIT=<module> P=<n>``   one module alone, with ``P`` as its parameter
-``make synth-glue P=<n>``                 ``svl_top`` with every unit a black box
+``make synth-part P=<n> RUN=glue``        ``svl_top`` with every unit a black box
 ``make synth P=<n>``                      every row of ``syn/hierarchy.tsv`` for that P, then
                                           the table of rows and total
 ``make synth-part P=<n> RUN=<row>``       one row of ``syn/hierarchy.tsv``
@@ -85,7 +85,7 @@ negative report slack as a miss. The estimate slack of a run built for
 Small build
 -----------
 
-.. table:: P = 32, one unit a run, ``make synth-unit UNIT=<module> P=32`` and ``make synth-glue P=32``
+.. table:: P = 32, one unit a run, ``make synth-unit UNIT=<module> P=32`` and ``make synth-part P=32 RUN=glue``
 
    =================== ======= ========= ========= ====== ====== =========================================
    module              source  cells     registers report est.   worst path

@@ -835,7 +835,7 @@ Floating-point model
 ``dv/model/dpll_float.py`` holds the serial DPLL of the reference paper and the
 parallel loop above without quantization, with either the exact ramp of the
 paper or the ramp of this unit, and the frequency aid and limit in the form
-above. ``make dpll-float`` prints every table of this section (10 GBd,
+above. ``python3 dv/model/dpll_float.py`` prints every table of this section (10 GBd,
 small-signal phase transfer, and for the pull-in QPSK, V&V off, l = 1 and
 3000 blocks).
 

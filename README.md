@@ -60,7 +60,7 @@ Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `sim-top_acq_seeds`, `sim-top_qam_seeds`, `sim-top_offset_qam_search`,
 `sim-eq45_sweep`, `sim-eq96_seeds`, `sim-top_qam96`, `sim-top_qam_bittrue96`,
 `sim-top_offset_record96`, `sim-top_noise_record`, `sim-top_step_record`.
-Sign-off: `synth`, `synth-unit`, `synth-glue` and `pnr`.
+Sign-off: `synth`, `synth-unit`, `synth-part` and `pnr`.
 
 CI runs reduced versions of the timing, DPLL and BER measurements, which fail
 on a missed target. The tools behind each step, and their versions, are
@@ -89,7 +89,7 @@ checks](doc/layout.rst) the sign-off runs.
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 30 one-line RTL faults | 23 killed, 5 proved equivalent, 2 waived, none survive | at most 2 waived | `mutants`, `mutants-equiv` |
-| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-glue` |
+| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
 | synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps, 22,065,851 cells and 208 macros | no negative slack | `synth P=96` |
 | layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
 | routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every routed netlist | `pnr`, `pnr-equiv-steps` |
