@@ -5,7 +5,9 @@ PYTHON ?= python3
 SEED ?= 1
 FILELIST := rtl/svl.f
 TOP := svl_top
-BUILDS := 32 96
+# The builds, P and for the frequency-domain equalizer an fd suffix
+BUILDS := 32 96 32fd 96fd
+build_params = -GP=$(subst fd,,$(1)) -GEQ_FD=$(if $(findstring fd,$(1)),1,0)
 
 # Tests in TESTS run in CI; LONG_TESTS (target sweeps) get the same rules but
 # run only by name.
@@ -48,16 +50,16 @@ ci:
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 
 lint-verilator-%:
-	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -GP=$* -f $(FILELIST) \
+	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) $(call build_params,$*) -f $(FILELIST) \
 	  lint/waivers.vlt > $(BUILD)/lint-verilator-$*.log 2>&1 || true
 	@! grep -E '^%(Warning|Error)' $(BUILD)/lint-verilator-$*.log || \
-	  (echo "verilator lint P=$*: findings above"; exit 1)
-	@echo "verilator lint P=$*: clean"
+	  (echo "verilator lint $*: findings above"; exit 1)
+	@echo "verilator lint $*: clean"
 
 lint-slang-%:
-	slang --top $(TOP) -GP=$* -f $(FILELIST) > $(BUILD)/lint-slang-$*.log 2>&1 || \
+	slang --top $(TOP) $(call build_params,$*) -f $(FILELIST) > $(BUILD)/lint-slang-$*.log 2>&1 || \
 	  (cat $(BUILD)/lint-slang-$*.log; exit 1)
-	@echo "slang P=$*: clean"
+	@echo "slang $*: clean"
 
 # TEST
 # Tests with the same top and parameters share one Verilator build. The top's
