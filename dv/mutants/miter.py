@@ -21,14 +21,41 @@ RESET_FREE = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce"}
 
 
 def unit_sources(path):
-    """Package and sources of the mutated module's unit, in the order of its sources.f."""
+    """Packages and sources of the mutated module's unit, in the order of its sources.f.
+
+    Packages of other units that the unit imports come before the unit's own files.
+    """
     unit = (ROOT / path).parent
     files = ["rtl/svl_pkg.sv"]
-    for name in ("rtl/common/sources.f", str(unit.relative_to(ROOT) / "sources.f")):
-        for word in (ROOT / name).read_text().split():
-            if word.endswith(".sv") and "/macros/" not in word:
-                files.append(word)
-    return files
+    for word in (ROOT / "rtl/common/sources.f").read_text().split():
+        if word.endswith(".sv") and "/macros/" not in word:
+            files.append(word)
+    own = [w for w in (unit / "sources.f").read_text().split() if w.endswith(".sv")]
+    imported = set()
+    for name in own:
+        imported.update(re.findall(r"\bimport\s+(\w+)::", (ROOT / name).read_text()))
+    for package in sorted(imported):
+        found = sorted(ROOT.glob(f"rtl/*/{package}.sv"))
+        if found:
+            rel = str(found[0].relative_to(ROOT))
+            if rel not in files and rel not in own:
+                files.append(rel)
+    return files + own
+
+
+def enum_ports(top):
+    """Input ports of module top declared with an enum type, mapped to the qualified type."""
+    source = next(ROOT.glob(f"rtl/*/{top}.sv")).read_text()
+    typedefs = {}
+    for package in ROOT.glob("rtl/**/*_pkg.sv"):
+        for name in re.findall(r"typedef\s+enum\b[^;{]*\{[^}]*\}\s*(\w+)\s*;", package.read_text()):
+            typedefs[name] = f"{package.stem}::{name}"
+    ports = {}
+    for kind, port in re.findall(r"^\s*input\s+(?:\w+::)?(\w+)\s+(?:\[[^\]]*\]\s*)*(\w+)\s*,?\s*(?://.*)?$",
+                                 source, re.MULTILINE):
+        if kind in typedefs:
+            ports[port] = typedefs[kind]
+    return ports
 
 
 def registers(netlist, top, free):
@@ -135,8 +162,14 @@ def write_miter(path, netlist, top, param):
         width = len(ports[name]["bits"])
         return f"logic [{width - 1}:0]" if width > 1 else "logic"
 
+    # An enum port takes its value by a cast, because the miter's inputs are plain vectors.
+    enums = enum_ports(top)
+
+    def driven(name):
+        return f"{enums[name]}'({name})" if name in enums else name
+
     def instance(module, name, prefix):
-        connections = [f".{n}({n})" for n in inputs] + [f".{n}({prefix}_{n})" for n in outputs]
+        connections = [f".{n}({driven(n)})" for n in inputs] + [f".{n}({prefix}_{n})" for n in outputs]
         return [f"  {module} {passed_on}{name} ("] + [f"      {c}," for c in connections[:-1]] + \
             [f"      {connections[-1]}", "  );", ""]
 
