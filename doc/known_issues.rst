@@ -108,6 +108,44 @@ Failing tests
   release detector there: the two principal states cancel in the Gardner sum
   and in the spectral line, and the lock metric stays between 0.49 and 1.0.
 
+- Surviving mutant M48 (``make mutants``). In ``svl_fdeq_stat`` the FIFO's
+  empty flag reaches only the engine's underflow assertion, so no test can
+  observe the fault. A miter of the module cannot hide that output, a proof
+  at the level of ``svl_fdeq`` would need the whole unit synthesized, and
+  both waivers are taken.
+
+Frequency-domain builds and the determinant form
+------------------------------------------------
+
+- The targets of the FD builds are not measured: the whole-chain penalties
+  at DGD 0.25 to 10 symbols, the timing targets at DGD 7.5, the 45 degree
+  start over 20 seeds at DGD 0 and 7.5, the start-up time and the fastest
+  rotation tracked. ``svl_fdeq`` alone converges at DGD 2.5 and 7.5 on the
+  small build (``make sim-fdeq_converge``, long), and the chain does not yet
+  lock at the reset steps (above).
+- ``svl_fdeq`` has no synthesis as a whole unit and no layout. Its filter
+  path at P = 96 has not been synthesized (7 GB at P = 32). The engine at
+  P = 32 misses the clock by 47.3 ps inside the shared transform with its
+  clock enable, in a run of the engine alone (``make synth-unit
+  UNIT=svl_fdeq_engine P=32``). The filter path misses by 163 ps on paths
+  from its coefficient port under the unit constraints and meets with the
+  constraints of a sub-module (+61.8 ps). No FD netlist has been run from an
+  unknown state.
+- The spectrum FIFO of ``svl_fdeq`` (eight entries of 2N x 32 + 10 bits) maps
+  to 179 register file macros at P = 32 and 357 at P = 96.
+- The error buffer of ``svl_fdeq`` holds one marked block. Twenty-seven or
+  more idle cycles between steps k + 32 and k + 72 of a mark overwrite it,
+  which an assertion reports. The EB never stalls that long.
+- The determinant form makes ``svl_tloop`` 1,288,879 cells at P = 96 and
+  460,942 at P = 32, because its tone-matrix products are built in every
+  build (``make synth-unit UNIT=svl_tloop``). Both meet the clock.
+- The FD unit tests drive the filter with X and Y exponents at most 8 apart
+  of the 12 the spec allows, and no CPR FD test places a restart or a commit
+  inside the four error cycles of a marked block, a case the spec leaves
+  open. ``stat_o.updates`` of ``svl_fdeq`` is not checked.
+- Line and branch coverage of the new RTL comes only from the Verilator runs
+  of the coverage set (Coverage). ``cpr_fd`` and ``tloop_det`` are not in it.
+
 Carrier recovery
 ----------------
 
