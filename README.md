@@ -4,7 +4,9 @@ Serval-DSP is a dual-polarization coherent receiver DSP for DP-QPSK and
 DP-16QAM. It takes four 8-bit ADC lanes at two samples per symbol and delivers
 soft bits to an FEC decoder over AXI4-Stream. One 320 MHz clock runs the ADC
 interface, the datapath and the APB4 register port. The small build (P = 32)
-serves 10.24 GBd and the large build (P = 96) 30.72 GBd.
+serves 10.24 GBd and the large build (P = 96) 30.72 GBd. Each build has a
+15-tap time-domain equalizer or, with the top parameter `EQ_FD = 1`, a 65-tap
+frequency-domain one for longer DGD, so there are four builds.
 
 This is release 1.0. Every feature of the requirements is in the RTL and has a
 top-level test ([Test plan](doc/test_plan.rst)). It misses the DPLL jitter
@@ -15,8 +17,15 @@ test and reset check on a whole-design netlist. `svl_cpr` meets the clock
 only when synthesis aims at 2,750 ps. These misses and the verification gaps are listed
 under Known issues with their best figures.
 
+The frequency-domain equalizer and the determinant form of the timing
+detector are the first later work. Both are in the RTL with unit tests that
+are bit-exact with their models, and the FD builds run from end to end
+bit-exact with the chain model. The FD builds do not yet reach lock at their
+reset equalizer steps, and their targets, synthesis as a whole unit and
+layout are open (Known issues).
+
 ```
-adc -> fe -> cd -> interp -> ebuf -> eq -> foe -> cpr -> pilot -> demap -> AXI4-Stream
+adc -> fe -> cd -> interp -> ebuf -> eq|fdeq -> foe -> cpr -> pilot -> demap -> AXI4-Stream
               |       ^        |      ^              |
               |       +-tloop<-+      +--- error ----+
               +-------------^ (spectral line)
@@ -29,12 +38,16 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
 - Overlap-save CD compensation: parallel radix-2^2 FFT and IFFT with block
   floating point, two coefficient banks swapped hitlessly, bypass.
 - Timing recovery: Gardner loop with frequency-aided acquisition, cubic Farrow
-  interpolator, elastic buffer, tap-centroid feedback.
-- 2x2 equalizer at T/2: CMA with a conjugate-reversed Y seed, RDE and DD-LMS.
+  interpolator, elastic buffer, tap-centroid feedback, and a determinant form
+  of the detector (`TL_CTRL.TED_DET`) that keeps its slope at any DGD.
+- 2x2 equalizer at T/2: CMA with a conjugate-reversed Y seed, RDE and DD-LMS,
+  either 15 taps in the time domain or 65 taps applied and adapted in the
+  frequency domain on the CD unit's shared transform (`svl_fdeq`).
 - Fourth-power frequency offset estimator with feedforward derotation.
 - Carrier recovery: Viterbi-and-Viterbi and the low-latency parallel DPLL,
   with a frequency aid and a 16QAM nearest-point detector.
-- Pilot lock, quadrant-slip correction, X/Y realignment, differential
+- Pilot lock, quadrant-slip correction, X/Y realignment (+/-12 symbols in
+  the FD builds), differential
   decoding, and a max-log demapper with pilot flags in `tuser`.
 - APB4 registers with a data-aligned commit, a monitor with loss-of-lock
   interrupts, and a C header (`sw/svl_regs.h`).
@@ -86,6 +99,8 @@ checks](doc/layout.rst) the sign-off runs.
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
 | ADC-to-LLR latency, FD builds, small / large | 168 / 163 cycles, equal to `LATENCY`, measured at two commits; at the reset FD steps the small build never leaves X-only CMA (missed) and the large build was not run to lock | 200 cycles (large) | `sim-top_fd`, `sim-top_fd96` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
+| FD filter path SQNR against numpy.fft overlap-save, random 65-tap 2x2 filter, RMS 128 / 32, small / large | 61.6 / 50.0 dB, 61.5 / 50.2 dB | 35 dB | `sim-fdeq_filt`, `sim-fdeq_filt96` |
+| FD equalizer against its model, with idles, reset, relock, U and mode commits, tap access | bit-exact, loop delay 167 steps | | `sim-fdeq`, `sim-fdeq96` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 30 one-line RTL faults | 23 killed, 5 proved equivalent, 2 waived, none survive | at most 2 waived | `mutants`, `mutants-equiv` |
