@@ -29,12 +29,14 @@ all: lint test elab
 
 # Every test runs on the simulator of record. Line and branch coverage comes
 # from the Verilator runs of COV_TESTS alone, small-build tests picked so that
-# together they reach every line and branch arm that the Verilator runs of all
-# tests reach at P = 32. The cover points are read from the runs on both
-# simulators. test-verilator runs every test on Verilator, outside CI.
+# together they reach every line and branch arm of the 15-tap build that the
+# Verilator runs of all tests reach at P = 32, and the FD equalizer, the FD
+# registers and the FD pilot realignment. The cover points are read from the
+# runs on both simulators. test-verilator runs every test on Verilator,
+# outside CI.
 COV_TESTS := regs_strobe regs top_diff top_rinit top_reset top_noise_start \
   cd cordic_rotate cpr cpr_aid cpr_qam cpr_float demap eq fe pilot pilot_sync timing tlock \
-  fdeq_filt regs_fd pilot_fd
+  fdeq regs_fd pilot_fd
 
 # The CI set: lint, elaboration, tests, formal proofs, coverage and mutants must
 # all pass, then one closing count of all test results.
