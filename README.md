@@ -54,7 +54,7 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
 
 ## Running
 
-`make ci` runs `lint` (both builds), `elab`, `test`, `formal`, `mutants`,
+`make ci` runs `lint` and `elab` (all four builds), `test`, `formal`, `mutants`,
 `mutants-equiv` and the coverage report. `.ci/run` installs the Python
 packages of `dv/requirements.txt` first. A single test runs as `make sim-NAME`
 or, on Verilator, `make sim-verilator-NAME`, and `make test-verilator` runs
@@ -73,6 +73,10 @@ Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `sim-top_acq_seeds`, `sim-top_qam_seeds`, `sim-top_offset_qam_search`,
 `sim-eq45_sweep`, `sim-eq96_seeds`, `sim-top_qam96`, `sim-top_qam_bittrue96`,
 `sim-top_offset_record96`, `sim-top_noise_record`, `sim-top_step_record`.
+The determinant form and the FD builds add `timing-sweep` and `ber-sweep`
+with `DGD=` and `FORM=det`, `fd-steps`, `sim-fdeq_converge`,
+`sim-top_fd_long`, `sim-tloop_det96`, `sim-tloop_scurve96` and
+`sim-timing_dgd_trace`.
 Sign-off: `synth`, `synth-unit`, `synth-part` and `pnr`.
 
 CI runs reduced versions of the timing, DPLL and BER measurements, which fail
@@ -111,14 +115,6 @@ checks](doc/layout.rst) the sign-off runs.
 | synthesized netlist from X leaves reset with every control output known | every unit that drives a control output or status of the top, whole or by the sub-modules that drive it. The whole design not run (missed) | whole design | `netlist-reset`, `pnr-gate-reset` |
 | synthesized netlist passes a top-level test | not run (130 to 145 GB). One unit test passes on each netlist of seven units (missed) | one test | `sim-timing_gate`, `sim-fe_gate`, `sim-foe_gate`, `sim-demap_gate`, `sim-pilot_gate` |
 
-`make pnr` lays out every row of `syn/pnr/runs.tsv` from one config and one
-SDC. `svl_interp`, `svl_ebuf`, `svl_tloop`, `svl_regs`, `svl_mon`,
-`svl_pilot`, `svl_demap` and `svl_cpr_loop` are laid out whole at P = 32 and
-`svl_foe` at P = 8. `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` accept no
-smaller P that would fit one layout, so they are laid out by their
-sub-modules at the small build's parameters, `svl_eq_fir` with 4 of its 16
-identical symbols.
-
 ## Known issues
 
 [Known issues](doc/known_issues.rst) lists every failing test, missed target
@@ -134,12 +130,12 @@ Bring-up). The main ones:
 - Three top-level runs at 16 dB show one wrong symbol in about 19,200, each
   traced to channel noise (`cpr-event`). Under jitter at the 16QAM bring-up
   values the aid gate reopens (`cpr-gate-qam`).
-- The logic between the sub-modules of `svl_fe`, `svl_cd`, `svl_eq`
-  and `svl_cpr` has no layout. Over its sub-modules as hard blocks `svl_fe`
-  routed clean and met timing at both corners, but its grid reached none of
-  the 26 block supply pins, and `svl_cpr` stopped in global placement.
-- `svl_eq_fir`, `svl_cpr_vv` and the current `svl_cpr_dpll` are not proved
-  equal to their RTL, and no test runs on a whole-design netlist.
-- Every synthesis and layout figure predates the last change to `svl_pkg`,
-  and the layouts of `svl_regs` and `svl_mon` also predate changes to their
-  own RTL.
+- `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` are laid out only by their
+  sub-modules, three routed blocks are not proved equal to their RTL, no
+  test runs on a whole-design netlist, and most synthesis and layout figures
+  predate the last change to `svl_pkg` ([Layout](doc/layout.rst)).
+- The FD builds do not reach lock at their reset equalizer steps
+  (`sim-top_fd`, `fd-steps`), their targets are not measured, and
+  `svl_fdeq` is not synthesized or laid out as a whole unit.
+- In the determinant form at DGD 0.5 one point of the small build's grid
+  locks after 22,080 symbols (`timing-sweep DGD=0.5 FORM=det`).
