@@ -14,7 +14,11 @@ read from the runs on both simulators.
 In CI only the tests in ``COV_TESTS`` (set in the ``Makefile``) run on
 Verilator. They are small-build tests, picked from the coverage data of a run
 of every test on Verilator so that together they reach every line and branch
-arm that the small-build runs of all tests reached. On the data of one run of
+arm that the small-build runs of all tests reached. For the FD builds the set
+adds the whole ``svl_fdeq`` (``fdeq``), the FD registers (``regs_fd``) and the
+FD pilot realignment (``pilot_fd``). The FD error return of ``svl_cpr``
+(``cpr_fd``) and the determinant form (``tloop_det``) are not in the set,
+for their CPU time. On the data of one run of
 every test, ``make coverage-report`` gave 98.9% of lines and 97.9% of branch
 arms for the set, against 99.3% and 98.6% for all tests. The difference is the code that only the large-build runs
 reach. ``make test-verilator`` runs every test in ``TESTS`` on Verilator,
