@@ -30,7 +30,10 @@ entry must then name another test that kills it.
 Thirteen rows left the table because the RTL they pointed at was rewritten
 (M01, M04, M06, M07, M08, M15, M18, M19, M20, M28, M29, M30 and M39). They
 are kept in ``dv/mutants/retired.tsv``, their ids are not reused, and later draws
-added M31 to M42 and M43 to bring the table back to 30. A row may name
+added M31 to M42 and M43 to bring the table back to 30. Once the tests of
+``svl_fdeq`` passed, ``draw.py --unit rtl/fdeq`` added ten rows drawn from
+that folder alone (M44 to M53, five of them control lines), and M51 left
+again when the engine's product sum was rewritten. A row may name
 another unit test than the one of its file. M37 names ``tlock_window``, a
 test of the timing group written for it. Rows drawn before the change of the
 draw are kept, so M10 still mutates a continuation line of an assertion.
@@ -140,15 +143,15 @@ Measured with ``make mutants`` and ``make mutants-equiv``.
    * - outcome
      - rows
    * - killed by their test
-     - 23, among them M23 and M37 by tests written for them
+     - 29, among them M23, M37, M44 and M50 by tests written for them
    * - proved equivalent (``make mutants-equiv``)
-     - M17, M26, M31, M38, M40
+     - M17, M26, M31, M38, M40, M45, M52
    * - waived as equivalent, with the reason in ``dv/mutants/waivers.tsv``
      - M02, M13
-   * - surviving
-     - none
+   * - surviving, listed in the known issues
+     - M48
 
-Six rows survived their unit tests when first run. Their outcome is as
+Eleven rows survived their unit tests when first run. Their outcome is as
 follows.
 
 .. list-table::
@@ -178,6 +181,24 @@ follows.
      - reset value of ``err_limit_q`` in ``svl_pilot`` set to all ones
      - proved equivalent by the miter at P = 4, induction of depth 1 in both
        tasks
+   * - M44
+     - count of the correlation decisions of ``svl_fdeq_stat`` starting at
+       all ones
+     - killed by ``test_fdeq.test_correlation_threshold``, with a limit
+       between the common statistics
+   * - M45
+     - reset value of the epoch copy of ``svl_fdeq_stat`` set to one
+     - proved equivalent by the miter at P = 32, with the epoch left free
+   * - M48
+     - empty flag of the statistics FIFO always low
+     - survives: the flag feeds only the engine's underflow assertion
+   * - M50
+     - an update epoch change of its own update taken as another one
+     - killed by ``test_fdeq.test_tap_write_on_seed``
+   * - M52
+     - top bit of a dispersion term set to one
+     - proved equivalent by the miter at P = 32, because the 21-bit sum of
+       32 lanes wraps the extra bits away
 
 - M23 shows only in the first cycle after reset, because the read-back
   register is reloaded at every clock. The unit specification makes the
