@@ -137,7 +137,7 @@ async def program(env, s, coefficients=channel.full_band_cd_coefficients):
         await env.load_coefficients(coefficients(s.cd_t2, env.p, ppm=s.ppm))
         await env.write(regs.CD_CTRL, 0)
     await env.write(regs.PILOT_CTRL, (await env.read(regs.PILOT_CTRL) & ~0x1FF) | s.spacing)
-    if s.eq_fd:
+    if getattr(s, "eq_fd", False):
         await env.write(regs.FDEQ_CMA_LEN, s.cma_x | s.cma_xy << 16)
         if s.fd_step is not None:
             ctrl = await env.read(regs.FDEQ_CTRL) & 0xFF
@@ -168,7 +168,7 @@ async def bring_up(dut, s, log, chan_out=None, chan_cfg=None, setup=None):
     """
     p = top_p(dut)
     env = TopEnv(dut, p, seed=s.seed)
-    env.eq_fd = s.eq_fd
+    env.eq_fd = getattr(s, "eq_fd", False)
     if chan_out is None:
         chan_out = channel.run(chan_cfg or channel_config(p, s), s.blocks, seed=s.seed)
     epochs = EpochProbe(env)

@@ -7,6 +7,7 @@ from tb.bus import (pack_cplx, pack_struct, pkg_int, pkg_structs, read_int, rese
 
 SMP_W = 10
 SYM_W = 12
+STRUCTS = pkg_structs()
 
 
 LAT_EQ = pkg_int("LAT_EQ")
@@ -93,11 +94,11 @@ async def test_cma_then_dd(dut):
     phase = 0
     index = 0
     for cycle in range(blocks + LAT_EQ):
-        side = read_int(dut.side_o)
-        if cycle >= LAT_EQ and side >> 4 & 1:
+        side = unpack_struct(STRUCTS["sym_side_t"], read_int(dut.side_o))
+        if cycle >= LAT_EQ and side["valid"]:
             x_re, x_im = unpack_cplx(read_int(dut.x_o), SYM_W, p)
             y_re, y_im = unpack_cplx(read_int(dut.y_o), SYM_W, p)
-            mode = side >> 1 & 3
+            mode = side["mode"]
             out = (x_re + 1j * x_im, y_re + 1j * y_im)
             outputs.append(out)
             modes.append(mode)

@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from tb.bus import pack_cplx, pack_struct, pkg_int, pkg_structs, read_int, reset_before_clock
+from tb.bus import (pack_cplx, pack_struct, pkg_int, pkg_structs, read_int, reset_before_clock,
+                    unpack_struct)
 
 SYM_W = 12
 LAT_FOE = pkg_int("LAT_FOE")
@@ -14,6 +15,7 @@ TOLERANCE = 0.002  # allowed estimate error in cycles per symbol, the margin to 
 JITTER = 0.0003  # sinusoidal frequency jitter, cycles per symbol
 JITTER_PERIOD = 12800  # symbols
 SETTLE = 400  # cycles before the estimate is judged
+STRUCTS = pkg_structs()
 
 
 def build_p(dut):
@@ -50,8 +52,8 @@ async def run_offset(dut, offset, seed):
     index = 0
     worst = 0.0
     for cycle in range(cycles + LAT_FOE):
-        side = read_int(dut.side_o)
-        if cycle >= LAT_FOE + SETTLE and side >> 4 & 1:
+        side = unpack_struct(STRUCTS["sym_side_t"], read_int(dut.side_o))
+        if cycle >= LAT_FOE + SETTLE and side["valid"]:
             dw = to_signed(read_int(dut.dw_o), 16) / PHASE_ONE
             ph0 = read_int(dut.ph0_o)
             assert 0 <= ph0 < PHASE_ONE
@@ -66,8 +68,7 @@ async def run_offset(dut, offset, seed):
                                        np.clip(np.round(chunk.imag), lo, hi).astype(int), SYM_W))
             dut.x_i.value, dut.y_i.value = words
             index += p
-        # valid, epoch, mode, usable
-        dut.side_i.value = (int(valid) << 4) | 1
+        dut.side_i.value = pack_struct(STRUCTS["sym_side_t"], valid=int(valid), usable=1)
         await FallingEdge(dut.clk_i)
     return worst
 
