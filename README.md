@@ -107,7 +107,7 @@ checks](doc/layout.rst) the sign-off runs.
 | FD equalizer against its model, with idles, reset, relock, U and mode commits, tap access | bit-exact, loop delay 167 steps | | `sim-fdeq`, `sim-fdeq96` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.8% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
-| 30 one-line RTL faults | 23 killed, 5 proved equivalent, 2 waived, none survive | at most 2 waived | `mutants`, `mutants-equiv` |
+| 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
 | synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
 | synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps, 22,065,851 cells and 208 macros | no negative slack | `synth P=96` |
 | layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
