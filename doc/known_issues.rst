@@ -299,6 +299,14 @@ Synthesis and layout
 Verification gaps
 -----------------
 
+- CI time. The requirement of this round is at most 10,000 s of CPU for the
+  whole ``.ci/run``. The release test set took about 10,600 s, the shared
+  compiler cache and grouped unit models of the Verilator builds saved about
+  330 s, and the tests of the FD builds and the determinant form add about
+  2,000 s (their CI targets, ``fdeq`` in the coverage set and nine mutant
+  rows), so the run is over the budget. Moving runs out of CI was not done,
+  because every test of the released builds stays in the CI set.
+
 - The 20-seed 45 degree start runs on the model in CI with three seeds on
   the RTL (``make sim-eq45``). The 20 RTL seeds run in
   ``make sim-eq45_sweep`` outside CI.
