@@ -304,7 +304,8 @@ Verification gaps
   compiler cache and grouped unit models of the Verilator builds saved about
   330 s, and the tests of the FD builds and the determinant form add about
   2,000 s (their CI targets, ``fdeq`` in the coverage set and nine mutant
-  rows), so the run is over the budget. Moving runs out of CI was not done,
+  rows), so the run is over the budget: 14,407 s on ``34cadf2`` (34:45 on 8
+  cores, ``.ci/run``). Moving runs out of CI was not done,
   because every test of the released builds stays in the CI set.
 
 - The 20-seed 45 degree start runs on the model in CI with three seeds on
