@@ -456,9 +456,9 @@ other. The cycle of a register access is its access phase.
    * - FD builds: a commit that changes ``FDEQ_CTRL.U_LOG2`` or another
        FDEQ field while an update is in flight
      - the updates in flight continue. A new U takes effect at the first
-       engine round that starts with a block of the new epoch, and the other
-       fields with the first update whose marked block belongs to the new
-       epoch. Marks keep the numbering of blocks from reset, which a restart
+       engine round that starts with or after the first block of the new
+       epoch, and the other fields with the first update whose marked block
+       belongs to the new epoch, however short the epoch. Marks keep the numbering of blocks from reset, which a restart
        does not change (``doc/units/svl_fdeq.rst``, Marking).
    * - FD builds: a relock while a coefficient bank is being written
      - the restart loads both banks with the transform of the start taps in

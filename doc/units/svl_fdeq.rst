@@ -370,10 +370,16 @@ input spectra (``X`` and ``Y`` of R19, 16-bit per component in natural bin
 order, with their exponents ``Ex`` and ``Ey``) are written to the spectrum FIFO (``svl_ram_1r1w``, eight entries)
 in that step.
 
-The marking copy holds ``u_log2`` and is loaded from ``cfg_i`` at slot 0 of a
-round when the block of that step carries an epoch different from the copy, and
-at slot 0 of the first round after reset. A change of U therefore takes effect
-at a round boundary, and updates in flight continue.
+The unit keeps a working copy of ``cfg_fdeq_t`` and ``mod``, loaded from
+``cfg_i`` and ``mod_i`` in every step whose block carries an epoch different
+from the copy's, and in the first step after reset. A new commit waits until
+the previous epoch has reached the demapper, so in that step ``cfg_i`` holds
+the values of the block's own epoch, however short the epoch. The marking copy
+of ``u_log2`` is loaded at slot 0 of every round from the working copy as it
+stands after that step's load. A change of U therefore takes effect at the
+first round that starts with or after the first step of the new epoch, and
+updates in flight continue. Each marked update carries the working copy of
+its marking step, after that step's load, to the end of its pass three.
 
 The error of the marked block returns on ``err_x_i``/``err_y_i`` in four
 cycles with ``err_side_i.valid`` high, cycle c carrying symbols
@@ -501,11 +507,11 @@ Update epoch
 
 Every update carries the update epoch current when its block was marked. The
 epoch changes on an X restart, a Y seed or re-seed, a tap write from the
-registers, a change of the working ``mod``, and a restart on ``restart_i``.
+registers, a change of the decision ``mod``, and a restart on ``restart_i``.
 A pass of an update whose epoch differs from the current one does nothing: no
 E registers, no accumulation, no decision, no bank write and no flip. The
 update that made the change (a seed or an X restart written in slot
-``L + 9``, or a new working ``mod`` loaded in slot 0 of its pass two) takes the
+``L + 9``, or a new decision ``mod`` loaded in slot 0 of its pass two) takes the
 new epoch with its change and goes on to pass three. The change of a seed or
 X restart is in slot ``L + 9``, the cycle of its write. The epoch is compared
 in every step of a pass, with the epoch as it stands at the start of the
@@ -544,15 +550,17 @@ After reset and restart ``w_xx[32] = w_yy[32] = 16384 + 0j`` and every other
 tap is zero. The sequence, its phases, codes, steps, counts ``n`` and ``run``
 and its rules are those of ``svl_eq`` (Start-up sequence), decided once per
 update in pass two (slot ``L + 8``) from the update's statistics and the
-working configuration, with these differences:
+decision copy of the configuration, with these differences:
 
 - ``gen`` is replaced by the update epoch.
 - Seeding Y sets ``w_yy[k] = conj(w_xx[64-k])`` and
   ``w_yx[k] = -conj(w_xy[64-k])``, with saturating negation.
 - Start r of an X restart has every xx and xy tap zero except
   ``w_xx[32] = 14189`` and ``w_xy[32] = 8192 * j^((r-1) mod 4)``.
-- With ``freeze`` set the update is dropped in pass two and nothing else
-  happens.
+- With ``freeze`` set in its copy the update is dropped in pass two and
+  nothing else happens.
+- ``updates`` counts the flips that put an update in force. A refresh flip
+  and an update whose flip was cancelled are not counted.
 - The Y filters (yx, yy) take the step of an update unless its block was
   filtered in X-only CMA, whose Y errors are discarded. The step s is also
   that of the phase in which the block was filtered.
@@ -573,11 +581,9 @@ The statistics of an update come from its marked block's output symbols:
   ``svl_eq`` quadrant sums of these pairs and ``M = max over d of
   |A_d| + |B_d|``. The re-seed test is ``65536 * M > 2 * J * corr_thresh``.
 
-The working copy of ``cfg_fdeq_t`` and ``mod`` used for a decision is loaded
-in pass two from ``cfg_i`` and ``mod_i`` when the update's block carries an
-epoch different from the copy's, and by the first update after reset. The
-copy is loaded in slot 0 of pass two, and the first load after reset is not a
-change of ``mod``.
+The decision copy of ``cfg_fdeq_t`` and ``mod`` is loaded in slot 0 of every
+pass two from the copy that the update carries. The first load after reset is
+not a change of ``mod``.
 
 Tap centroid
 ^^^^^^^^^^^^
