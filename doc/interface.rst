@@ -119,7 +119,9 @@ the symbols whose index n within the transmitted stream satisfies
 
 The pilot bits come from the PRBS ``b[k] = b[k-4] xor b[k-9]``
 (polynomial x^9 + x^5 + 1, period 511). Pilot m of a polarization uses the bit
-pair ``(b[2m mod 511], b[(2m+1) mod 511])`` and the QPSK mapping above. The X
+pair ``(b[2m mod 511], b[(2m+1) mod 511])`` and the QPSK mapping above. In a
+16QAM payload each pilot takes the outer point of its quadrant,
+``((1 - 2*b0) + j*(1 - 2*b1)) * 3/sqrt(10)``. The X
 sequence starts from ``b[0..8]`` all ones. The Y sequence is the X sequence
 advanced by 256 bits, so it starts from ``b[0..8] = 0, 0, 0, 0, 1, 1, 0, 0, 1``.
 With bit k of a 9-bit seed word holding ``b[k]``, the seeds are ``0x1FF`` (X)
@@ -140,8 +142,10 @@ Reset and relock
 synchronizer, so the block leaves reset on the second rising edge after the
 release. While in reset, ``pready_o`` and ``m_axis_tvalid_o`` are low, ADC data
 is discarded, every register returns to its reset value (both CD coefficient
-banks to zero) and the output FIFO is emptied. The first APB access after reset
-ends completes normally, with zero wait states. There is one reset domain.
+banks to zero) and the output FIFO is emptied. ``pready_o`` rises one cycle
+after reset ends, so an access phase in the first cycle after reset takes one
+wait state and every later transfer none. An access phase that starts in reset
+completes in that same second cycle. There is one reset domain.
 
 A relock (``CTRL.RELOCK``) restarts every adaptive loop and the pilot search
 without touching the configuration, the coefficient banks, the pipelines or the
@@ -169,8 +173,8 @@ in bypass. Software brings the link up with these writes, in this order:
 #. For 16QAM only, three registers, and two more in the small build:
 
    - ``MODE`` 1,
-   - ``EQ_CONV`` 0x00001000 (``CONV_COUNT`` 0 with ``CONV_THRESH`` at its
-     reset value 4096),
+   - ``EQ_CONV`` 0x00001000 (``FDEQ_CONV`` in an FD build), ``CONV_COUNT`` 0
+     with ``CONV_THRESH`` at its reset value 4096,
    - ``FOE_CTRL`` 0x00050601 (``EN`` 1, ``WIN_LOG2`` 6, ``AVG_SHIFT`` 5),
    - in the small build, ``CPR_REOPEN`` 0x04090200 (``REOPEN_THRESH`` 512,
      the other fields at their reset values),
@@ -574,10 +578,13 @@ reading lies -1.23 to +1.02 dB from R, outside the bounds.
 Interface timing
 ----------------
 
-APB4 completes every transfer in its access phase with no wait state. Read data
-is valid in the access phase. The AXI4-Stream port follows the AXI4-Stream
-rules: ``tdata`` and ``tuser`` are stable while ``tvalid`` is high and
-``tready`` is low, and ``tvalid`` never falls without a transfer.
+APB4 completes every transfer in the first cycle of its access phase, except
+an access phase in the first cycle after reset, which takes one wait state
+(Reset and relock). A read returns the register as it stood in the cycle
+before the transfer completes (its setup phase when there is no wait state).
+The AXI4-Stream port follows the AXI4-Stream rules: ``tdata`` and ``tuser``
+are stable while ``tvalid`` is high and ``tready`` is low, and ``tvalid`` never
+falls without a transfer.
 
 Register map
 ------------

@@ -2,10 +2,11 @@ Registers
 =========
 
 The register block is an APB4 completer with a 12-bit byte address and 32-bit
-data. Every access completes with zero wait states: ``pready_o`` is high in the
-access phase of every transfer once reset has ended, and low while the block is
-in reset. Bits 1:0 of the address are ignored. ``pprot_i`` is ignored. A write
-updates only the bytes whose ``pstrb_i`` bit is set.
+data. ``pready_o`` is low while the block is in reset and rises one cycle after
+reset ends. An access phase in the first cycle after reset therefore takes one
+wait state, and every later transfer completes with none. Bits 1:0 of the
+address are ignored. ``pprot_i`` is ignored. A write updates only the bytes
+whose ``pstrb_i`` bit is set.
 
 ``pslverr_o`` is raised in the access phase, and the access then has no effect,
 for:
@@ -148,8 +149,8 @@ The monitor derives three kinds of values from the unit status.
   computed from the demapper's signal and noise estimates without a divide.
 - ``SNAP_EVENTS`` counts LOS entries, timing-lock losses, pilot-lock losses
   and timing acquisition time-outs since reset, and ``SNAP_CPR_LOCK`` counts
-  carrier-lock losses. Each count saturates at 255 and is cleared only by
-  reset.
+  carrier-lock losses. Losses of both polarizations in one cycle count once.
+  Each count saturates at 255 and is cleared only by reset.
 - The interrupt events below.
 
 The SNR of one polarization is computed from the signal estimate S and the
