@@ -51,14 +51,19 @@ ci:
 # LINT
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 
+# Warnings do not fail Verilator under -Wno-fatal, so they are read from the log. Any other
+# non-zero exit (a crash, a kill, a missing binary) fails the step.
 lint-verilator-%:
+	@mkdir -p $(BUILD)
 	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) $(call build_params,$*) -f $(FILELIST) \
-	  lint/waivers.vlt > $(BUILD)/lint-verilator-$*.log 2>&1 || true
+	  lint/waivers.vlt > $(BUILD)/lint-verilator-$*.log 2>&1 || \
+	  (status=$$?; tail -40 $(BUILD)/lint-verilator-$*.log; echo "verilator lint $*: exit status $$status"; exit 1)
 	@! grep -E '^%(Warning|Error)' $(BUILD)/lint-verilator-$*.log || \
 	  (echo "verilator lint $*: findings above"; exit 1)
 	@echo "verilator lint $*: clean"
 
 lint-slang-%:
+	@mkdir -p $(BUILD)
 	slang --top $(TOP) $(call build_params,$*) -f $(FILELIST) > $(BUILD)/lint-slang-$*.log 2>&1 || \
 	  (cat $(BUILD)/lint-slang-$*.log; exit 1)
 	@echo "slang $*: clean"
