@@ -64,8 +64,11 @@ known issues.
        with Ki rescaled.
      - open: ``test_jitter_stated`` in ``make sim-cpr_targets`` fails as
        predicted (listed). ``test_capture`` in ``make sim-cpr`` and
-       ``test_capture_stated`` in ``make sim-cpr_targets`` pass with the
-       frequency aid. The sweeps ``make cpr-capture`` and
+       ``test_capture_stated`` in ``make sim-cpr_targets`` pass only because
+       the frequency aid is on. With ``CPR_AID.AID_EN`` 0 the loop captures
+       no offset from 0.025/T on, and ``test_capture_aid_off`` in
+       ``make sim-cpr_targets`` fails (listed). The sweeps
+       ``make cpr-capture``, ``make cpr-capture AID_EN=0`` and
        ``make cpr-jitter`` report the stated settings and Kp = 2^-5
    * - R5
      - The single-cycle proportional loop at P = 96 built lane by lane takes

@@ -18,9 +18,19 @@ Failing tests
   -1 that the weak integral path barely damps, and no change inside the
   required structure moves it. With the aid disabled the figures agree within
   0.06 dB. At Kp = 2^-5, the small build's reset ``CPR_CTRL.KP_SHIFT``, the
-  penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at 100 MHz. The
-  capture target is met (-0.125/T to +0.1/T at 10.51 to 10.72 dB,
-  ``make cpr-capture``).
+  penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at 100 MHz.
+- DPLL capture without the frequency aid, small build
+  (``test_cpr_targets.test_capture_aid_off``, ``make sim-cpr_targets``, and
+  ``make cpr-capture AID_EN=0``). At the reference documents' settings
+  (QPSK, Kp = 2^-4, Ki = 2^-7, L = 32, estimator off) with
+  ``CPR_AID.AID_EN`` 0 the loop reaches BER 1e-3 at 0/T (10.51 dB) but at
+  no offset from 0.025/T to 0.125/T of either sign by 16 dB, against the
+  0.1/T target. Kp = 2^-5 and the large build do the same. The loop alone
+  pulls in far less than 0.025/T (0.00275/T at the small build's reset
+  gains, ``make cpr-reach``), which is why the design adds the aid. With the
+  aid at its reset settings the capture is met, -0.125/T to +0.1/T at 10.51
+  to 10.72 dB (``make cpr-capture``), so 0.1/T is captured only with the
+  aid.
 - RMS timing error after the odd-parity relock, large build
   (``test_tlock.test_relock_odd_parity``, ``make sim-tlock96``). The loop
   locks again after 17,563 symbols, but the RMS error after it is 0.0205 UI

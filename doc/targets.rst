@@ -18,7 +18,13 @@ Requirement targets
      - measured
      - make target
    * - DPLL capture, small build, Kp = 2^-4, Ki = 2^-7, L = 32, QPSK,
-       estimator off
+       estimator off, frequency aid off
+     - 0.1/T
+     - BER 1e-3 at 0/T only (10.51 dB), not reached by 16 dB at any offset
+       from 0.025/T on (missed)
+     - ``cpr-capture AID_EN=0``
+   * - the same with the design's frequency aid on (0.1/T is captured only
+       with the aid)
      - 0.1/T
      - -0.125/T to +0.1/T, BER 1e-3 at 10.51 to 10.72 dB
      - ``cpr-capture``
@@ -90,8 +96,12 @@ Ultra-High Speed Carrier Recovery Systems" at Kp = 0.12 and Ki = 0.001 in
 floating point, on the same symbols and noise.
 
 - The stimulus is QPSK of unit power, SNR = 2/sigma^2, quantized to the unit's
-  12-bit input at +/-512 per component. V&V and the estimator are off, l = 1,
-  and the frequency aid runs at its reset settings.
+  12-bit input at +/-512 per component. V&V and the estimator are off and
+  l = 1.
+- The frequency aid is not part of the reference DPLL. It runs at its reset
+  settings in every sweep, except the capture of ``make cpr-capture
+  AID_EN=0`` and the "aid off" columns and rows, which set
+  ``CPR_AID.AID_EN`` to 0.
 - A point runs 120,000 symbols. Errors are counted over the last 100,000
   with the quadrant that fits the whole window best, so a cycle slip counts.
 - The SNR at BER 1e-3 is found by stepping from 9 dB in 0.5 dB steps and
@@ -135,6 +145,15 @@ In the small build ``python3 dv/model/dpll_float.py`` gives a response of 187 MH
    +0.125       not reached  15.75        not reached  not reached
    ============ ============ ============ ============ ============
 
+.. table:: Capture with the aid off, SNR (dB) at BER 1e-3, ``make cpr-capture AID_EN=0``
+
+   ================================= ============ ============ ============
+   offset (1/T)                      small 2^-4   small 2^-5   large 2^-6
+   ================================= ============ ============ ============
+   0.000                             10.51        9.89         9.84
+   every other offset of the sweep   not reached  not reached  not reached
+   ================================= ============ ============ ============
+
 .. table:: Frequency jitter at 1 MHz, SNR (dB) at BER 1e-3 and, in brackets, the penalty against the serial loop, ``make cpr-jitter``
 
    ======== ============= ============= ============= ============= ============= =============
@@ -151,9 +170,14 @@ In the small build ``python3 dv/model/dpll_float.py`` gives a response of 187 MH
 needs 9.92 to 10.09 dB under jitter. "Aid off" runs the same loop and gate
 with ``aid_en`` 0.
 
-- Capture is met. +0.125/T is not reached at the stated settings and
-  -0.125/T is, since exactly 1/(8T) is ambiguous for QPSK. The serial loop
-  pulls in +/-0.1/T more slowly than the 20,000-symbol acquisition allows.
+- Capture at the stated settings is met only with the frequency aid. With
+  the aid, +0.125/T is not reached and -0.125/T is, since exactly 1/(8T) is
+  ambiguous for QPSK. With ``CPR_AID.AID_EN`` 0 the loop reaches BER 1e-3 at
+  0/T alone in every setting, so the 0.1/T target at the reference
+  documents' settings is missed. The loop's own pull-in is far below
+  0.025/T (0.00275/T at the small build's reset gains, ``make cpr-reach``).
+  The serial loop pulls in +/-0.1/T more slowly than the 20,000-symbol
+  acquisition allows.
 - The jitter penalty at the stated settings misses 0.3 dB at every point.
   At P = 32 and Kp = 2^-4 the block-start phase moves by P*Kp = 2 times the
   block's mean error, which puts a pole of the block recursion at -1. The aid
@@ -164,11 +188,13 @@ with ``aid_en`` 0.
   BER 1e-3, where the gate closes late or the pull-in leaves a quadrant slip
   in the measured window.
 
-``make sim-cpr_targets`` repeats the capture at -0.1, 0.05 and 0.1/T and the
-jitter at 50 and 100 MHz at the stated settings on 60,000 symbols a point.
-The capture test passes (10.59, 10.62 and 10.67 dB). The jitter test fails
-with 13.29 dB at 50 MHz, a penalty of 3.29 dB, and no BER 1e-3 at 100 MHz.
-It is listed in the known failures.
+``make sim-cpr_targets`` repeats, at the stated settings on 60,000 symbols a
+point, the capture at -0.1, 0.05 and 0.1/T with the aid, the capture at
++0.1/T with the aid off, and the jitter at 50 and 100 MHz. The capture with
+the aid passes (10.59, 10.62 and 10.67 dB). The capture with the aid off
+fails with no BER 1e-3 up to 16 dB. The jitter test fails with 13.29 dB at
+50 MHz, a penalty of 3.29 dB, and no BER 1e-3 at 100 MHz. Both failures are
+listed in the known failures.
 
 Frequency aid and its gate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

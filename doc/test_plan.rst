@@ -571,8 +571,9 @@ run in both builds, the large one as ``NAME96``.
    * - ``sim-cpr_targets``, ``sim-cpr_targets96``
      - ``test_cpr_targets``, ``test_cpr_targets96``
      - The unit equal to the bit-true model on the sweep stimulus, then on the
-       model: capture up to 0.1/T and the jitter penalty against the serial
-       loop at the stated gains.
+       model at the stated gains: capture up to 0.1/T with the frequency aid,
+       capture of +0.1/T with ``CPR_AID.AID_EN`` 0, and the jitter penalty
+       against the serial loop.
    * - ``sim-pilot``, ``sim-pilot96``
      - ``test_pilot``
      - Search from random offsets at S = 32, 64 and 256 with every rotation,
@@ -615,7 +616,8 @@ These run outside CI, on the bit-true model unless stated.
        determinant form, the seeds' principal states turning from 45 degrees
        to random and to X and Y
    * - ``cpr-capture``, ``cpr-jitter``, ``cpr-aid``
-     - DPLL capture, jitter penalty against the serial model and aid sweeps
+     - DPLL capture, jitter penalty against the serial model and aid sweeps.
+       ``cpr-capture AID_EN=0`` runs the capture with the aid off
    * - ``cpr-reach``, ``cpr-gate``, ``cpr-step``
      - the plain loop's reach, the aid gate over 10^6 symbols, and steps
        beyond the reach, both builds

@@ -174,9 +174,9 @@ def snr_at_ber(decide, stim, start_db=SNR_START_DB):
 
 
 # MEASUREMENTS
-def capture_point(setting, offset, seed=1, symbols=ACQUIRE + MEASURE, serial=True):
+def capture_point(setting, offset, seed=1, symbols=ACQUIRE + MEASURE, serial=True, **overrides):
     stim = stimulus(seed, symbols, setting.baud, offset=offset)
-    parallel = snr_at_ber(lambda rx: parallel_decisions(setting, rx), stim)
+    parallel = snr_at_ber(lambda rx: parallel_decisions(setting, rx, **overrides), stim)
     return parallel, snr_at_ber(serial_decisions, stim) if serial else None
 
 
@@ -192,15 +192,15 @@ def fmt(value, digits=2):
     return "none" if value is None else f"{value:.{digits}f}"
 
 
-def capture_sweep(setting, offsets, symbols=ACQUIRE + MEASURE):
+def capture_sweep(setting, offsets, symbols=ACQUIRE + MEASURE, **overrides):
     missed = []
-    print(f"capture, {setting.name}: SNR (dB) at BER 1e-3")
+    print(f"capture, {setting.name}" + (f", {overrides}" if overrides else "") + ": SNR (dB) at BER 1e-3")
     print("offset/T  parallel  serial")
     for offset in offsets:
-        parallel, serial = capture_point(setting, offset, symbols=symbols)
+        parallel, serial = capture_point(setting, offset, symbols=symbols, **overrides)
         print(f"{offset:+8.3f}  {fmt(parallel):>8}  {fmt(serial):>6}")
         if abs(offset) <= CAPTURE_LIMIT + 1e-9 and parallel is None:
-            missed.append(offset)
+            missed.append(float(offset))
     return missed
 
 
@@ -442,6 +442,7 @@ def main():
     parser.add_argument("--reopen-shift", type=int)
     parser.add_argument("--reopen-thresh", type=int)
     parser.add_argument("--aid-shift", type=int)
+    parser.add_argument("--aid-en", type=int, choices=(0, 1), help="CPR_AID.AID_EN of the capture sweep")
     parser.add_argument("--mod", choices=("qpsk", "16qam"), action="append", help="formats of the gate and step runs")
     args = parser.parse_args()
     misses = []
@@ -467,9 +468,11 @@ def main():
             aid_cost(setting)
         elif args.sweep == "capture":
             offsets = np.round(np.arange(-0.125, 0.1251, 0.025), 3)
-            missed = capture_sweep(setting, offsets)
+            capture_overrides = {} if args.aid_en is None else {"aid_en": args.aid_en}
+            missed = capture_sweep(setting, offsets, **capture_overrides)
             if missed:
-                misses.append(f"{setting.name}: no capture at {missed}")
+                misses.append(f"{setting.name}" + (f", {capture_overrides}" if capture_overrides else "")
+                              + f": no capture at {missed}")
         else:
             missed, worse = jitter_sweep(setting, np.arange(0, 101e6, 25e6))
             if missed:

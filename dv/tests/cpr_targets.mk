@@ -6,10 +6,11 @@ cpr_targets96_TOP := svl_cpr
 cpr_targets96_MODULE := test_cpr_targets96
 cpr_targets96_PARAMS := P=96
 
-# Capture, jitter and aid sweeps of the DPLL on the bit-true model, outside CI
+# Capture, jitter and aid sweeps of the DPLL on the bit-true model, outside CI. AID_EN=0 runs the
+# capture with the frequency aid off.
 .PHONY: cpr-capture cpr-jitter cpr-aid cpr-reach cpr-gate cpr-step
 cpr-capture:
-	cd dv && $(PYTHON) -m model.cpr_targets capture
+	cd dv && $(PYTHON) -m model.cpr_targets capture $(if $(AID_EN),--aid-en $(AID_EN))
 
 cpr-jitter:
 	cd dv && $(PYTHON) -m model.cpr_targets jitter

@@ -56,6 +56,15 @@ async def test_capture_stated(dut):
 
 
 @cocotb.test()
+async def test_capture_aid_off(dut):
+    """+0.1/T is captured at the stated gains with CPR_AID.AID_EN 0 (model)."""
+    parallel, _ = cpr_targets.capture_point(cpr_targets.STATED, 0.1, symbols=CI_SYMBOLS, serial=False, aid_en=0)
+    dut._log.info("offset +0.100/T, aid off: SNR at BER 1e-3 %s dB", cpr_targets.fmt(parallel))
+    assert parallel is not None, \
+        f"aid off, Kp 2^-4, Ki 2^-7: no BER 1e-3 up to {cpr_targets.SNR_MAX_DB:g} dB at +0.1/T"
+
+
+@cocotb.test()
 async def test_jitter_stated(dut):
     """Penalty against the serial loop under 1 MHz frequency jitter at the stated gains."""
     worst = 0.0

@@ -92,7 +92,8 @@ checks](doc/layout.rst) the sign-off runs.
 
 | result | figure | target | make target |
 |---|---|---|---|
-| DPLL capture, Kp = 2^-4, Ki = 2^-7, L = 32, estimator off | -0.125/T to +0.1/T at 10.51 to 10.72 dB | 0.1/T | `cpr-capture` |
+| DPLL capture, Kp = 2^-4, Ki = 2^-7, L = 32, estimator off, frequency aid off | BER 1e-3 at 0/T only (10.51 dB), not reached by 16 dB at any offset from 0.025/T on (missed) | 0.1/T | `cpr-capture AID_EN=0` |
+| the same with the design's frequency aid on (0.1/T is captured only with the aid) | -0.125/T to +0.1/T at 10.51 to 10.72 dB | 0.1/T | `cpr-capture` |
 | DPLL penalty against the serial loop, fj = 1 MHz, Aj 0 / 25 / 50 MHz | 0.54 / 0.48 / 3.25 dB, BER 1e-3 not reached from 75 MHz (missed) | 0.3 dB | `cpr-jitter` |
 | the same, large build at the small build's loop bandwidth | -0.02 / -0.06 / 0.18 dB, 2.36 dB at 75 MHz, not reached at 100 MHz | reported | `cpr-jitter` |
 | whole-chain penalty against the float twin at BER 1e-3, QPSK / 16QAM | +0.02 / +0.27 dB | 0.5 / 1.0 dB | `ber-sweep`, `ber-sweep-16qam` |
@@ -126,6 +127,9 @@ Bring-up). The main ones:
 - The DPLL at the stated gains (Kp = 2^-4 at P = 32) has a block-recursion
   pole at -1 and misses the 0.3 dB jitter penalty (`cpr-jitter`,
   `sim-cpr_targets`). The small build's reset gain is Kp = 2^-5.
+- The DPLL captures 0.1/T at the stated settings only with the design's
+  frequency aid. With `CPR_AID.AID_EN` 0 it reaches BER 1e-3 at none of the
+  sweep's offsets from 0.025/T on (`cpr-capture AID_EN=0`, `sim-cpr_targets`).
 - After the odd-parity relock of the large build the RMS timing error is
   0.0205 UI (`sim-tlock96`).
 - Three top-level runs at 16 dB show one wrong symbol in about 19,200, each
