@@ -42,9 +42,12 @@ Failing tests
   0.0205 UI. The reset gains stay at 11 and 10. The P = 32 run passes.
 - Timing jitter at 1 MHz (``test_timing_sweep.test_sweep_300ppm_fast_jitter``,
   ``make timing-sweep``, long). With 0.05 UI of jitter at 1 MHz, ten times
-  the mask at that frequency, the RMS error after lock is about 5.8% UI
-  against 2% UI. The 22-cycle loop delay amplifies jitter near 1 MHz. Every
-  point of the mask passes (Measured targets, Timing recovery).
+  the mask at that frequency, the RMS error over 512 symbols stays above the
+  0.05 UI lock bound until 212,063 symbols, 288 symbols before the end of
+  the run, so the test fails on the lock time against 20,000 symbols and
+  never reaches its 2% UI check. The 22-cycle loop delay amplifies jitter
+  near 1 MHz. Every point of the mask passes (Measured targets, Timing
+  recovery).
 - One wrong symbol at +0.1/T (``test_top_offset96.test_top_offset_positive_large``,
   ``make sim-top_offset96``, and ``test_top_noise_start.test_top_noise_start``,
   ``make sim-top_noise_start``). One symbol of the 19,200 compared on X is

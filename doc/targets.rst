@@ -333,8 +333,9 @@ Seed 1 ran at every point
 (``COCOTB_TEST_FILTER='test_grid_.*_seed1$' make timing-sweep``), locked
 within 8,894 symbols, lost or repeated no sample and stayed at or below
 1.09% UI. The older ``test_sweep_300ppm_fast_jitter`` of the same target
-applies 0.05 UI at about 1 MHz, ten times the mask at that rate, and fails
-at about 5.8% UI (known failures).
+applies 0.05 UI at about 1 MHz, ten times the mask at that rate. Its error
+stays above the 0.05 UI lock bound until 212,063 symbols
+(``make timing-sweep``), so it fails on the lock time (known failures).
 
 .. table:: Large build, seeds 1 to 3, ``make timing-sweep96``
 

@@ -68,10 +68,14 @@ async def test_capture_aid_off(dut):
 async def test_jitter_stated(dut):
     """Penalty against the serial loop under 1 MHz frequency jitter at the stated gains."""
     worst = 0.0
+    figures = []
     for amp in (50e6, 100e6):
         parallel, serial, penalty = cpr_targets.jitter_point(cpr_targets.STATED, amp, symbols=CI_SYMBOLS)
         dut._log.info("Aj %.0f MHz: SNR at BER 1e-3 %s dB, serial %s dB, penalty %s dB", amp / 1e6,
                       cpr_targets.fmt(parallel), cpr_targets.fmt(serial), cpr_targets.fmt(penalty))
         assert serial is not None, "serial loop does not reach BER 1e-3"
         worst = float("inf") if penalty is None else max(worst, penalty)
-    assert worst <= cpr_targets.PENALTY_LIMIT_DB, f"penalty {worst:.2f} dB above {cpr_targets.PENALTY_LIMIT_DB} dB"
+        figures.append(f"no BER 1e-3 at {amp / 1e6:.0f} MHz" if penalty is None
+                       else f"{penalty:.2f} dB at {amp / 1e6:.0f} MHz")
+    assert worst <= cpr_targets.PENALTY_LIMIT_DB, \
+        f"penalty above {cpr_targets.PENALTY_LIMIT_DB} dB: {', '.join(figures)}"
