@@ -18,9 +18,19 @@ Failing tests
   -1 that the weak integral path barely damps, and no change inside the
   required structure moves it. With the aid disabled the figures agree within
   0.06 dB. At Kp = 2^-5, the small build's reset ``CPR_CTRL.KP_SHIFT``, the
-  penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at 100 MHz. The
-  capture target is met (-0.125/T to +0.1/T at 10.51 to 10.72 dB,
-  ``make cpr-capture``).
+  penalty is -0.11 to 0.41 dB up to 75 MHz and 2.41 dB at 100 MHz.
+- DPLL capture without the frequency aid, small build
+  (``test_cpr_targets.test_capture_aid_off``, ``make sim-cpr_targets``, and
+  ``make cpr-capture AID_EN=0``). At the reference documents' settings
+  (QPSK, Kp = 2^-4, Ki = 2^-7, L = 32, estimator off) with
+  ``CPR_AID.AID_EN`` 0 the loop reaches BER 1e-3 at 0/T (10.51 dB) but at
+  no offset from 0.025/T to 0.125/T of either sign by 16 dB, against the
+  0.1/T target. Kp = 2^-5 and the large build do the same. The loop alone
+  pulls in far less than 0.025/T (0.00275/T at the small build's reset
+  gains, ``make cpr-reach``), which is why the design adds the aid. With the
+  aid at its reset settings the capture is met, -0.125/T to +0.1/T at 10.51
+  to 10.72 dB (``make cpr-capture``), so 0.1/T is captured only with the
+  aid.
 - RMS timing error after the odd-parity relock, large build
   (``test_tlock.test_relock_odd_parity``, ``make sim-tlock96``). The loop
   locks again after 17,563 symbols, but the RMS error after it is 0.0205 UI
@@ -32,9 +42,12 @@ Failing tests
   0.0205 UI. The reset gains stay at 11 and 10. The P = 32 run passes.
 - Timing jitter at 1 MHz (``test_timing_sweep.test_sweep_300ppm_fast_jitter``,
   ``make timing-sweep``, long). With 0.05 UI of jitter at 1 MHz, ten times
-  the mask at that frequency, the RMS error after lock is about 5.8% UI
-  against 2% UI. The 22-cycle loop delay amplifies jitter near 1 MHz. Every
-  point of the mask passes (Measured targets, Timing recovery).
+  the mask at that frequency, the RMS error over 512 symbols stays above the
+  0.05 UI lock bound until 212,063 symbols, 288 symbols before the end of
+  the run, so the test fails on the lock time against 20,000 symbols and
+  never reaches its 2% UI check. The 22-cycle loop delay amplifies jitter
+  near 1 MHz. Every point of the mask passes (Measured targets, Timing
+  recovery).
 - One wrong symbol at +0.1/T (``test_top_offset96.test_top_offset_positive_large``,
   ``make sim-top_offset96``, and ``test_top_noise_start.test_top_noise_start``,
   ``make sim-top_noise_start``). One symbol of the 19,200 compared on X is
