@@ -4,10 +4,11 @@
 A test named in dv/known_failures.txt is reported but does not fail the run. An
 entry written as NAME@RUN holds only for the run RUN, the make test name and so
 the folder of the results file (tlock96 for the large build of tlock). An entry
-may give a pattern between slashes after the name; the failure message must
-then match it, so that a listed test failing for another reason still fails the
-run. A name may hold * wildcards, for a family of generated tests. A listed test
-that passes is reported so that it can leave the list.
+gives a pattern between slashes after the name; the failure message must then
+match it, so that a listed test failing for another reason still fails the run.
+Only the entries of long targets and mutants (NAME with a colon) go without. A
+name may hold * wildcards, for a family of generated tests. A listed test that
+passes is reported so that it can leave the list.
 """
 import fnmatch
 import os
@@ -44,6 +45,8 @@ def known_failures():
                 if end < 1:
                     raise ValueError(f"{KNOWN}: unterminated pattern for {name}")
                 pattern = re.compile(rest[1:end])
+            elif ":" not in name:
+                raise ValueError(f"{KNOWN}: {name} has no pattern for its failure message")
             entries[name] = pattern
     return entries
 
