@@ -245,11 +245,12 @@ def step_shift(cfg, phase):
 
 # UNIT MODEL
 class Update:
-    def __init__(self, step, epoch, block_epoch, phase, spectra, disp, match):
+    def __init__(self, step, epoch, block_epoch, cfg, phase, spectra, disp, match):
         self.step = step
         self.round = step // ROUND
         self.epoch = epoch
         self.block_epoch = block_epoch
+        self.cfg = cfg  # working copy of the marking step, with mod
         self.phase = phase  # phase in force when the block was filtered
         self.spectra = spectra  # (re, im, exponent) of X and of Y
         self.disp = disp
@@ -270,9 +271,9 @@ class FdeqModel:
         self.out = {}  # record cycle -> output of a block
         self.step = 0
         self.mark_u = None
-        self.mark_epoch = None
         self.work_cfg = None
         self.work_epoch = None
+        self.decision_cfg = None
         self.filter_mod = None
         self.filter_epoch = None
         self.snapshot = [0] * TAP_WORDS
@@ -293,6 +294,7 @@ class FdeqModel:
         self.sel = 0
         self.phase_in_force = PHASE_X
         self.seq = Sequence()
+        self.update_count = 0
         self.epoch = getattr(self, "epoch", 0) + 1
         self.updates = []
         self.err_re = np.zeros((2, self.p), dtype=np.int64)
@@ -410,15 +412,13 @@ class FdeqModel:
         changes = []
         x_out, y_out = out["x"], out["y"]
 
-        # MARKING COPY AND MARK
-        if slot == 0 and (self.mark_u is None or block["epoch"] != self.mark_epoch):
-            self.mark_u = 1 << int(cfg_now["u_log2"])
-            self.mark_epoch = block["epoch"]
+        # WORKING COPY, MARKING COPY AND MARK
+        self._load_working(block["epoch"], cfg_now, slot)
         if (slot == S_MARK and (round_index % max(self.mark_u // ROUND, 1)) == 0 and not self.hold
                 and not inp["restart"]):
             out["mark"] = 1
-            update = Update(k, self.epoch, block["epoch"], self.phase_in_force, block["spectra"], None,
-                            block_correlation(x_out, y_out, self.p))
+            update = Update(k, self.epoch, block["epoch"], self.work_cfg, self.phase_in_force, block["spectra"],
+                            None, block_correlation(x_out, y_out, self.p))
             out["update"] = update
             self.updates.append(update)
             self.collect.update(c + D_E - 4 + cc for cc in range(4))
@@ -455,8 +455,8 @@ class FdeqModel:
                 changes.append(lambda u=u: setattr(u, "taps_after", copy_taps(self.taps)))
         elif u is not None and u.epoch == epoch:
             if slot == 0:
-                self._load_working(c, u, cfg_now)
-            cfg = self.work_cfg
+                self._load_decision(c, u, cfg_now)
+            cfg = self.decision_cfg
             if cfg["freeze"]:
                 u.epoch = None
             elif slot in PASS_TWO_ACC:
@@ -499,12 +499,16 @@ class FdeqModel:
                                                                                               forced))
         return changes
 
-    def _load_working(self, c, u, cfg_now):
-        if self.work_cfg is not None and u.block_epoch == self.work_epoch:
-            return
-        old_mod = None if self.work_cfg is None else self.work_cfg["mod"]
-        self.work_cfg, self.work_epoch = cfg_now, u.block_epoch
-        if old_mod is not None and old_mod != cfg_now["mod"]:
+    def _load_working(self, epoch, cfg_now, slot):
+        if self.work_cfg is None or epoch != self.work_epoch:
+            self.work_cfg, self.work_epoch = cfg_now, epoch
+        if slot == 0:
+            self.mark_u = 1 << int(self.work_cfg["u_log2"])
+
+    def _load_decision(self, c, u, cfg_now):
+        old_mod = None if self.decision_cfg is None else self.decision_cfg["mod"]
+        self.decision_cfg = u.cfg
+        if old_mod is not None and old_mod != u.cfg["mod"]:
             self._change(c)
             u.epoch = self.epoch
 
@@ -518,6 +522,8 @@ class FdeqModel:
 
     def _flip(self, c, phase, u, check, forced):
         self.sel ^= 1
+        if not forced:
+            self.update_count = (self.update_count + 1) % (1 << 16)
         self.phase_in_force = phase
         taps = self.pass_three_taps
         cx, cy = centroids(taps)
