@@ -583,7 +583,9 @@ The statistics of an update come from its marked block's output symbols:
 
 The decision copy of ``cfg_fdeq_t`` and ``mod`` is loaded in slot 0 of every
 pass two from the copy that the update carries. The first load after reset is
-not a change of ``mod``.
+not a change of ``mod``. A pass two that does nothing (an update of an old
+epoch, or one that a refresh drops in slot 0) leaves the decision copy as it
+is.
 
 Tap centroid
 ^^^^^^^^^^^^
