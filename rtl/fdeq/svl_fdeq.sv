@@ -198,12 +198,13 @@ module svl_fdeq
   );
 
   // TAPS AND SEQUENCE
-  logic                         work_freeze;
-  logic       [   FD_EXP_W-1:0] work_mu_cma;
-  logic       [   FD_EXP_W-1:0] work_mu_dd;
-  logic       [   FD_EXP_W-1:0] work_mu_rde;
+  logic                         decision_freeze;
+  logic       [   FD_EXP_W-1:0] decision_mu_cma;
+  logic       [   FD_EXP_W-1:0] decision_mu_dd;
+  logic       [   FD_EXP_W-1:0] decision_mu_rde;
   logic                         load;
-  logic                         load_epoch;
+  cfg_fdeq_t                    load_cfg;
+  mod_e                         load_mod;
   logic                         decide;
   logic                         apply;
   eq_phase_e                    seq_phase;
@@ -224,15 +225,14 @@ module svl_fdeq
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .restart_i       (restart_i),
-      .cfg_i           (cfg_i),
-      .mod_i           (mod_i),
       .step_i          (step_q[COPY_TAPS]),
       .load_i          (load),
-      .load_epoch_i    (load_epoch),
-      .freeze_o        (work_freeze),
-      .mu_cma_shift_o  (work_mu_cma),
-      .mu_dd_shift_o   (work_mu_dd),
-      .mu_rde_shift_o  (work_mu_rde),
+      .load_cfg_i      (load_cfg),
+      .load_mod_i      (load_mod),
+      .freeze_o        (decision_freeze),
+      .mu_cma_shift_o  (decision_mu_cma),
+      .mu_dd_shift_o   (decision_mu_dd),
+      .mu_rde_shift_o  (decision_mu_rde),
       .decide_i        (decide),
       .decide_stat_i   (stat),
       .apply_i         (apply),
@@ -269,7 +269,8 @@ module svl_fdeq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart_i),
-      .u_log2_i      (cfg_i.u_log2),
+      .cfg_i         (cfg_i),
+      .mod_i         (mod_i),
       .step_i        (step_q[COPY_ENGINE]),
       .step_fft_i    (step_q[COPY_FFT]),
       .epoch_i       (side19_q.epoch),
@@ -285,12 +286,13 @@ module svl_fdeq
       .err_phase_i   (err_phase_i),
       .stat_empty_i  (stat_empty),
       .stat_pop_o    (stat_pop),
-      .freeze_i      (work_freeze),
-      .mu_cma_shift_i(work_mu_cma),
-      .mu_dd_shift_i (work_mu_dd),
-      .mu_rde_shift_i(work_mu_rde),
+      .freeze_i      (decision_freeze),
+      .mu_cma_shift_i(decision_mu_cma),
+      .mu_dd_shift_i (decision_mu_dd),
+      .mu_rde_shift_i(decision_mu_rde),
       .load_o        (load),
-      .load_epoch_o  (load_epoch),
+      .load_cfg_o    (load_cfg),
+      .load_mod_o    (load_mod),
       .decide_o      (decide),
       .apply_o       (apply),
       .seq_phase_i   (seq_phase),

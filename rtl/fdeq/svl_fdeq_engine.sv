@@ -14,7 +14,8 @@ module svl_fdeq_engine
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         restart_i,
-    input  logic       [            3:0] u_log2_i,        // marking configuration
+    input  cfg_fdeq_t                    cfg_i,
+    input  mod_e                         mod_i,
     // bin products
     input  logic                         step_i,          // valid block in the bin-product register
     input  logic                         step_fft_i,      // copy of step_i for the transform
@@ -34,12 +35,13 @@ module svl_fdeq_engine
     input  logic                         stat_empty_i,
     output logic                         stat_pop_o,
     // taps and sequence
-    input  logic                         freeze_i,        // working configuration
+    input  logic                         freeze_i,        // decision configuration
     input  logic       [   FD_EXP_W-1:0] mu_cma_shift_i,
     input  logic       [   FD_EXP_W-1:0] mu_dd_shift_i,
     input  logic       [   FD_EXP_W-1:0] mu_rde_shift_i,
     output logic                         load_o,
-    output logic                         load_epoch_o,
+    output cfg_fdeq_t                    load_cfg_o,      // copy carried by the update
+    output mod_e                         load_mod_o,
     output logic                         decide_o,
     output logic                         apply_o,
     input  eq_phase_e                    seq_phase_i,
@@ -103,9 +105,37 @@ module svl_fdeq_engine
     return now >= FD_SLOT_W'(first) && now < FD_SLOT_W'(first + count);
   endfunction
 
+  // WORKING CONFIGURATION
+  // The copy loads in the step of the first block of each epoch and goes with every update
+  // marked from it. A commit waits until the previous epoch has reached the demapper, so cfg_i
+  // belongs to this block however short its epoch, but may hold the next commit by pass two.
+  logic      work_primed_q;
+  logic      work_epoch_q;
+  cfg_fdeq_t work_cfg_q;
+  mod_e      work_mod_q;
+  logic      work_load;
+  cfg_fdeq_t work_cfg;  // after this step's load
+  mod_e      work_mod;
+
+  assign work_load = step_i && (!work_primed_q || epoch_i != work_epoch_q);
+  assign work_cfg  = work_load ? cfg_i : work_cfg_q;
+  assign work_mod  = work_load ? mod_i : work_mod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_primed_q <= 1'b0;
+      work_epoch_q  <= 1'b0;
+      work_cfg_q    <= '0;
+      work_mod_q    <= MOD_QPSK;
+    end else if (work_load) begin
+      work_primed_q <= 1'b1;
+      work_epoch_q  <= epoch_i;
+      work_cfg_q    <= cfg_i;
+      work_mod_q    <= mod_i;
+    end
+  end
+
   // MARKING
-  logic                  u_primed_q;
-  logic                  u_epoch_q;
   logic [           3:0] u_log2_q;
   logic [FD_ROUND_W-1:0] round_mask;
   logic                  hold_q;
@@ -113,18 +143,14 @@ module svl_fdeq_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u_primed_q <= 1'b0;
-      u_epoch_q  <= 1'b0;
-      u_log2_q   <= 4'(FD_U_MIN_LOG2);
-    end else if (step_i && slot == '0 && (!u_primed_q || epoch_i != u_epoch_q)) begin
-      u_primed_q <= 1'b1;
-      u_epoch_q  <= epoch_i;
-      if (u_log2_i < 4'(FD_U_MIN_LOG2)) begin
+      u_log2_q <= 4'(FD_U_MIN_LOG2);
+    end else if (step_i && slot == '0) begin
+      if (work_cfg.u_log2 < 4'(FD_U_MIN_LOG2)) begin
         u_log2_q <= 4'(FD_U_MIN_LOG2);
-      end else if (u_log2_i > 4'(FD_U_MAX_LOG2)) begin
+      end else if (work_cfg.u_log2 > 4'(FD_U_MAX_LOG2)) begin
         u_log2_q <= 4'(FD_U_MAX_LOG2);
       end else begin
-        u_log2_q <= u_log2_i;
+        u_log2_q <= work_cfg.u_log2;
       end
     end
   end
@@ -188,7 +214,8 @@ module svl_fdeq_engine
       update_d[U_MARK] = '{
           valid: 1'b1,
           live: 1'b1,
-          epoch: epoch_i,
+          cfg: work_cfg,
+          mod: work_mod,
           phase: phase_i,
           next: phase_i
       };
@@ -651,7 +678,8 @@ module svl_fdeq_engine
   assign acc_step_o = acc_step_q;
 
   assign load_o = step_i && slot == '0 && update_q[U_P2].live && !refresh_req_q;
-  assign load_epoch_o = update_q[U_P2].epoch;
+  assign load_cfg_o = update_q[U_P2].cfg;
+  assign load_mod_o = update_q[U_P2].mod;
   assign decide_o = step_i && slot == FD_SLOT_W'(SLOT_DECIDE) && update_q[U_P2].live;
   assign stat_pop_o = step_i && slot == FD_SLOT_W'(SLOT_DECIDE) && update_q[U_P2].valid;
   assign apply_o = step_i && slot == FD_SLOT_W'(SLOT_SEED) && decided_q;

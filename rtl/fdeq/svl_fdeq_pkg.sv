@@ -66,7 +66,8 @@ package svl_fdeq_pkg;
   typedef struct packed {
     logic      valid;  // a marked block
     logic      live;   // of the current update epoch
-    logic      epoch;  // configuration epoch of the marked block
+    cfg_fdeq_t cfg;    // working configuration of the marking step
+    mod_e      mod;
     eq_phase_e phase;  // phase in force when it was filtered
     eq_phase_e next;   // phase decided in pass two
   } fd_update_t;

@@ -9,12 +9,11 @@ module svl_fdeq_taps
     input logic clk_i,
     input logic rst_ni,
     input logic restart_i,
-    input cfg_fdeq_t cfg_i,
-    input mod_e mod_i,
     input logic step_i,  // engine pipelines advance
-    // working configuration, pass two
+    // decision configuration, pass two
     input logic load_i,
-    input logic load_epoch_i,  // epoch of the update's block
+    input cfg_fdeq_t load_cfg_i,  // copy carried by the update
+    input mod_e load_mod_i,
     output logic freeze_o,
     output logic [FD_EXP_W-1:0] mu_cma_shift_o,
     output logic [FD_EXP_W-1:0] mu_dd_shift_o,
@@ -38,7 +37,7 @@ module svl_fdeq_taps
     input eq_phase_e flip_phase_i,
     output eq_phase_e phase_o,  // phase in force
     // update epoch changes
-    output logic change_own_o,  // seed, X restart or working mod change
+    output logic change_own_o,  // seed, X restart or decision mod change
     output logic change_other_o,  // tap write from the registers
     output logic start_o,  // banks take the start transform
     // centroid
@@ -75,31 +74,26 @@ module svl_fdeq_taps
     return sum[TAP_W-1:0];
   endfunction
 
-  // WORKING CONFIGURATION
+  // DECISION CONFIGURATION
   logic      primed_q;
-  logic      epoch_q;
   // u_log2 has its own marking copy in the engine.
   // verilator lint_off UNUSEDSIGNAL
   cfg_fdeq_t cfg_q;
   // verilator lint_on UNUSEDSIGNAL
   mod_e      mod_q;
-  logic      cfg_load;
   logic      mod_change;
 
-  assign cfg_load   = load_i && (!primed_q || load_epoch_i != epoch_q);
-  assign mod_change = cfg_load && primed_q && mod_i != mod_q;
+  assign mod_change = load_i && primed_q && load_mod_i != mod_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       primed_q <= 1'b0;
-      epoch_q  <= 1'b0;
       cfg_q    <= '0;
       mod_q    <= MOD_QPSK;
-    end else if (cfg_load) begin
+    end else if (load_i) begin
       primed_q <= 1'b1;
-      epoch_q  <= load_epoch_i;
-      cfg_q    <= cfg_i;
-      mod_q    <= mod_i;
+      cfg_q    <= load_cfg_i;
+      mod_q    <= load_mod_i;
     end
   end
 
