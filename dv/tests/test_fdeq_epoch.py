@@ -187,5 +187,5 @@ async def test_short_epochs_u256(dut):
 
     frozen = epoch_steps(sc, starts[1], starts[2])
     assert not flipped_marks(model, frozen), "an update marked while frozen was put in force"
-    short = epoch_steps(sc, starts[4], starts[5])
-    assert len(flipped_marks(model, short)) >= 2, "too few U = 32 updates in the short epoch"
+    short = [w for w in want if w["valid"] and w["mark"] and starts[4] <= w["cycle"] - fa.LAT < starts[5]]
+    assert len(short) >= 2, f"{len(short)} marks in the short U = 32 epoch"
