@@ -17,8 +17,8 @@ def hold_off(p):
 
 
 class LateLoadModel(fa.FdeqModel):
-    """The unit as it loaded its copies before: U at slot 0 and the decision copy in slot 0 of pass two,
-    both straight from cfg_i and only when the block's epoch bit differs from the copy's."""
+    """Copies loaded late: U at slot 0 and the decision copy in slot 0 of pass two, both straight from cfg_i
+    and only when the block's epoch bit differs from the copy's. Every scenario must tell it from the model."""
 
     def __init__(self, p):
         self.mark_epoch = None
