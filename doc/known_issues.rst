@@ -155,7 +155,9 @@ Frequency-domain builds and the determinant form
 - The FD unit tests drive the filter with X and Y exponents at most 8 apart
   of the 12 the spec allows, and no CPR FD test places a restart or a commit
   inside the four error cycles of a marked block, a case the spec leaves
-  open. ``stat_o.updates`` of ``svl_fdeq`` is not checked.
+  open. ``stat_o.updates`` of ``svl_fdeq`` is checked only in
+  ``make sim-fdeq_epoch`` and, through ``SNAP_EQ``, in
+  ``make sim-top_fd_epoch``.
 - Line and branch coverage of the new RTL comes only from the Verilator runs
   of the coverage set (Coverage). ``cpr_fd`` and ``tloop_det`` are not in it.
 
