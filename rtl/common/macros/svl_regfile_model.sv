@@ -26,10 +26,20 @@ module svl_regfile_model #(
     end
   end
 
-  // A read of the word written at the same edge returns the old word.
+  // A read of the word written at the same edge returns the old word. An edge without a
+  // read leaves the output unknown, as in the PDK's behavioural view, because the macro
+  // does not promise to hold it.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem_q[raddr_in];
+    end else begin
+`ifdef VERILATOR
+      // In the two-state runs of Verilator an X would become random bits, so the word is
+      // inverted instead, which is repeatable and never equals the word held.
+      rdata_out <= ~rdata_out;
+`else
+      rdata_out <= 'x;
+`endif
     end
   end
 
