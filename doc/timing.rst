@@ -75,6 +75,12 @@ Settings
   depth). Synthesis binds the wrapper's instances to the macros' Liberty
   cells. The demapper's output FIFO takes 35 macros at P = 32 and 105 at
   P = 96, and the equalizer's delay line 39 and 103.
+- The wrapper's read data hold the last word read until the next read, in
+  both forms. The macros do not promise this (the PDK's model leaves their
+  output unknown at a clock edge without a read), so the macro form copies
+  the word into a hold register in the cycle after its read and selects the
+  copy while no read follows. Where the read enable is tied high, as in the
+  equalizer's delay line, synthesis removes the hold.
 
 Each run gives two setup slacks. The report slack times the netlist with an
 ideal clock and wires by fan-out, before any repair. The estimate slack adds

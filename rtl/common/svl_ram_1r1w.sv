@@ -1,4 +1,5 @@
-// One-read one-write RAM wrapper with registered addresses and a registered read port.
+// One-read one-write RAM wrapper with registered addresses and a registered read port
+// that holds its word until the next read.
 module svl_ram_1r1w #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
@@ -133,7 +134,29 @@ module svl_ram_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_wide[WIDTH-1:0];
+    // READ HOLD
+    // The macros leave their output undefined at an edge without a read, so the word is
+    // copied in the cycle after its read and shown from the copy until the next read.
+    // The enable register resets to 1, so that where re_i is tied high it is constant
+    // and synthesis removes the whole hold.
+    logic             read_q;
+    logic [WIDTH-1:0] hold_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b1;
+      end else begin
+        read_q <= re_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        hold_q <= rdata_wide[WIDTH-1:0];
+      end
+    end
+
+    assign rdata_o = read_q ? rdata_wide[WIDTH-1:0] : hold_q;
 
     // The pad bits of the last column are never written.
     if (PAD > 0) begin : g_pad
@@ -146,6 +169,7 @@ module svl_ram_1r1w #(
 
   end
 
+  `SVL_ASSERT(a_read_hold, !re_i && !$isunknown(rdata_o) |=> $stable(rdata_o), clk_i, rst_ni)
   `SVL_ASSERT_INIT(a_depth_pow2, DEPTH == (1 << AW))
   `SVL_ASSERT_INIT(a_macro_depth, DEPTH * WIDTH <= FLOP_BITS_MAX || DEPTH <= 128)
 
