@@ -155,7 +155,7 @@ Results
    ``svl_regs_P32``           9d87f97   5,820   1,870    +1163.1  +1529.6  +55.1   +41.4   0    0        proved
    ``svl_mon_P32``            9d87f97   4,812   1,615    +1774.1  +1827.8  +31.2   +24.7   0    0        proved
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
-   ``svl_demap_P32``          e2ad887   235,561 68,700   +686.2   +1749.4  +41.0   +8.1    0    0        proved
+   ``svl_demap_P32``          7ed4991   241,920 70,457   +612.2   +1827.2  +48.9   +5.8    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
    ``svl_foe_P8``             f75e872   106,902 31,674   +492.0   +1769.8  +43.4   +15.9   0    0        proved
    ``svl_fe_iq_P32``          f75e872   126,993 34,827   +663.0   +1636.2  +46.3   +26.1   0    0        proved
@@ -199,7 +199,8 @@ period of its row. Every block meets the pass criteria.
 - The RTL of ``svl_regs`` and ``svl_mon`` has changed since their layout
   (the ``CPR_REOPEN`` register, reset values and the monitor's pilot-loss
   arming), and they were not laid out again.
-- No row has been laid out since the last change to ``svl_pkg``.
+- Only ``svl_demap_P32`` has been laid out since the last change to
+  ``svl_pkg``.
 
 Equivalence
 -----------
@@ -228,7 +229,7 @@ the one-way mode, so together they make the claim of the direct check.
    ====================== ==================================== ======================================================================
    ``svl_interp_P32``     routed 40 s, synthesized 51 min      ``make pnr-equiv-steps RUN=svl_interp_P32 PNR_EQUIV_RSS=10``
    ``svl_cpr_rotate_P32`` routed 21 s, synthesized 138 s       ``make pnr-equiv-steps RUN=svl_cpr_rotate_P32 PNR_EQUIV_RSS=10``
-   ``svl_demap_P32``      proved in 17 min                     ``make pnr-equiv RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``
+   ``svl_demap_P32``      proved in 5 min                      ``make pnr-unit RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``
    ``svl_eq_grad_P32``    proved in 25 min, 2.2 GB             ``make pnr-equiv RUN=svl_eq_grad_P32 PNR_EQUIV_RSS=3``
    ``svl_cd_cmul_N128``   proved in 8 min                      ``make pnr-equiv RUN=svl_cd_cmul_N128 PNR_EQUIV_WALL=3600``
    ``svl_eq_fir_S4``      routed proved, synthesized no answer ``make pnr-equiv-steps RUN=svl_eq_fir_S4`` (2,404 points open)
@@ -276,6 +277,7 @@ only after a read.
    ``svl_regs``        synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_regs GATE_NETLIST=synth``
    ``svl_mon``         routed, P = 32           ``make pnr-gate-reset UNIT=svl_mon``
    ``svl_mon``         synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_mon GATE_NETLIST=synth``
+   ``svl_demap``       routed, P = 32           ``make pnr-gate-reset UNIT=svl_demap``
    ``svl_demap``       synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_demap GATE_NETLIST=synth``
    ``svl_fe``          synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_fe GATE_NETLIST=synth``
    ``svl_interp``      synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_interp GATE_NETLIST=synth``

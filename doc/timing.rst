@@ -105,7 +105,7 @@ Small build
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
    ``svl_cpr``         fb1c673 1,048,442 230,096   +152   +1     integral step into the block-start phase
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
-   ``svl_demap``       e1f9d79 184,327   18,756    +2     +54    leaky noise average
+   ``svl_demap``       7ed4991 189,296   20,360    +40.9  +7.8   leaky noise average
    ``svl_regs``        3be2be2 3,711     962       +705   +619   APB address to read data
    ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
    ``svl_top`` glue    3be2be2 6,801     1,986     +1093  +295   APB address to read data
@@ -113,15 +113,16 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,040,148 cells, 1,273,115 of them registers, and 74 register file macros
+8,045,117 cells, 1,274,719 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
-which tripled its cells. The other rows and the sums above predate it.
+which tripled its cells. The sums above count ``svl_tloop`` as it was before,
+and every other row but ``svl_demap`` predates it.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
-for 2,750 ps. ``svl_demap`` has 2 ps to spare on its leaky noise average,
+for 2,750 ps. ``svl_demap`` has 41 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run, so its
 margin is small in either build. The worst paths of ``svl_fe`` and the glue
 start at input ports, which inside ``svl_top`` leave registers and have more
@@ -153,20 +154,22 @@ Large build
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
-   ``svl_demap``        1     546,664    53,873    105    85,941    +26    +106   leaky noise average
+   ``svl_demap``        1     562,617    58,678    105    88,174    -70.6  +91    leaky noise average
    ``svl_regs``         1     4,355      1,150     0      730       +779   +696   APB address to read data
    ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
    glue                 1     23         3         0      2         +2984  +1     reset synchronizer
-   total                      22,065,851 3,253,237 208    3,347,420 +26
+   total                      22,081,804 3,258,042 208    3,349,653 -70.6
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
 ``svl_cpr``, ``svl_regs`` and the glue ran on ``689db18``, ``svl_demap`` on
-``e1f9d79`` and every other row on ``807081d``.
+``7ed4991`` (``make synth-unit UNIT=svl_demap P=96``, the same run as its
+row) and every other row on ``807081d``.
 
-Every row meets the clock by the report slack. The tightest are
-``svl_demap`` (+26 ps) and the equalizer's filter lane group (+29 ps). The
+Every row but ``svl_demap`` meets the clock by the report slack. The
+tightest of them is the equalizer's filter lane group (+29 ps). ``svl_demap``
+misses by 70.6 ps on its leaky noise average (see Misses and gaps). The
 paths from the boxed FFTs into the coefficient products of ``svl_cd`` start
 at the tool's estimate of 0.4 of the period, and none of them is among the
 20 worst ends.
@@ -203,6 +206,15 @@ Misses and gaps
   block-start phase. Built for 2,750 ps it meets the clock with 152 ps to
   spare for 0.7% more cells. Two RTL rewrites of the loop at the plain
   target gave -78 to -164 ps for the loop alone.
+- ``svl_demap`` at P = 96 misses the clock by 70.6 ps (report slack, +91 ps
+  estimate) on ``7ed4991``, from the partial sum into the signal mean of the
+  leaky noise average of polarization 0. The same path of polarization 1 has
+  +69 ps. The RTL of ``5b11c2d``, before the read hold of the RAM wrapper,
+  gave +26.5 ps on the same command. The noise average has no path to or
+  from the output FIFO, so we put the miss down to how synthesis builds its
+  subtract and add, which changes with the rest of the netlist. Built for
+  3,000 ps (``SYNTH_PERIOD=3000``) the unit still misses by 11.6 ps, on the
+  noise output of the same average.
 - ``svl_cpr`` at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. It is judged by its four rows above.
 - ``svl_eq`` at P = 96 has not been synthesized as one unit, which would take
@@ -217,9 +229,9 @@ Misses and gaps
   (+179.6 ps estimate) on the estimator's sample copies into the product
   stage. The ``svl_foe`` row at P = 32 predates
   the two changes that closed its derotation at P = 96 and was not run again.
-- Every figure here predates the last change to ``svl_pkg``, which widened
-  the sideband and configuration structures, and none has been run again
-  since.
+- Every figure here but those of ``svl_demap`` predates the last change to
+  ``svl_pkg``, which widened the sideband and configuration structures, and
+  none of the others has been run again since.
 - ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and its
   adaptation (``svl_fdeq_taps``, ``svl_fdeq_stat``, ``svl_fdeq_engine``) at
   either build have not been synthesized. The filter path at P = 32 took
