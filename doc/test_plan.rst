@@ -43,6 +43,10 @@ Testbench
      - ``dv/tb/regs.py``
      - addresses, field layout and reset values as the register document
        gives them
+   * - register file macros
+     - ``rtl/common/macros/svl_regfile_model.sv``
+     - the PDK's macros, whose read data turn unknown at a clock edge
+       without a read (inverted in the Verilator runs, which have no X)
 
 The APB master is cocotbext-apb's ``ApbMaster``. The output port is driven by
 cocotbext-axi's ``AxiStreamSink``, whose pause input gives the backpressure.
