@@ -304,6 +304,7 @@ registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
    ================================= ===================== ======= ======== ======= ===================================================
    test                              netlist               cells   wall     memory  make target
    ================================= ===================== ======= ======== ======= ===================================================
+   ``test_demap`` (4 tests)          routed, P = 32        241,920 3.5 min  3.6 GB  ``make sim-demap_gate``
    ``test_demap`` (4 tests)          synthesized, earlier  190,535 14.8 min 3.3 GB  ``make sim-demap_gate GATE_NETLIST=synth``
    ``test_pilot`` (3 tests)          synthesized, earlier  121,146 51.2 min 1.9 GB  ``make sim-pilot_gate GATE_NETLIST=synth``
    ``test_timing.test_loop_bittrue`` synthesized, P = 32   645,417 5.3 min  11.1 GB ``make sim-timing_gate GATE_NETLIST=synth``
@@ -312,8 +313,11 @@ registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
    ``test_foe.test_bit_true``        synthesized, P = 32   368,210 2.8 min  6.5 GB  ``make sim-foe_gate GATE_NETLIST=synth``
    ================================= ===================== ======= ======== ======= ===================================================
 
-Every test passed. The demapper and pilot rows ran on synthesized netlists
-from before these units were laid out. The timing testbench holds the
+Every test passed. The routed demapper row ran on the layout of the Results
+table, with the register file model that leaves read data unknown after a
+clock edge without a read. The other demapper row and the pilot row ran on
+synthesized netlists from before these units were laid out, with the
+earlier model that held its read data. The timing testbench holds the
 netlists of ``svl_interp``, ``svl_ebuf`` and ``svl_tloop`` together.
 
 Misses
