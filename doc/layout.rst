@@ -315,9 +315,9 @@ registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
 
 Every test passed. The routed demapper row ran on the layout of the Results
 table, with the register file model that leaves read data unknown after a
-clock edge without a read. The other demapper row and the pilot row ran on
-synthesized netlists from before these units were laid out, with the
-earlier model that held its read data. The timing testbench holds the
+clock edge without a read. The other demapper row, which ran with the
+earlier model that held its read data, and the pilot row ran on synthesized
+netlists from before these units were laid out. The timing testbench holds the
 netlists of ``svl_interp``, ``svl_ebuf`` and ``svl_tloop`` together.
 
 Misses
