@@ -168,20 +168,28 @@ at the tool's estimate of 0.4 of the period, and none of them is among the
 Frequency-domain equalizer
 --------------------------
 
-The filter path and the banks of ``svl_fdeq`` were synthesized alone with the
-constraints of a sub-module (``syn/svl_part.sdc``), because the bank copies
-inside ``svl_fdeq`` drive the filter's coefficient port. The banks have no P
-parameter and ran from a plan row of their own.
+The filter path, the banks, the taps and the adaptation engine of
+``svl_fdeq`` were synthesized alone with the constraints of a sub-module
+(``syn/svl_part.sdc``), because the bank copies inside ``svl_fdeq`` drive the
+filter's coefficient port. The banks have no P parameter and ran from a plan
+row of their own.
 
-.. table:: ``svl_fdeq`` sub-modules, ``make synth-unit`` on ``c5e4ca2``
+.. table:: ``svl_fdeq`` sub-modules, ``make synth-unit UNIT=<module> P=<n> SYNTH_SDC=syn/svl_part.sdc``
 
-   ======================= ========= ========= ====== ====== ===============================================
-   module                  cells     registers report est.   worst path
-   ======================= ========= ========= ====== ====== ===============================================
-   ``svl_fdeq_filt`` P=32  2,688,430 433,421   +61.8  +59.9  twiddle product of the first inverse section
-   ``svl_fdeq_bank`` N=128 181,378   65,537    +1768  +1040  ``filter_i`` into a bank copy
-   ``svl_fdeq_bank`` N=256 368,604   131,073   +1874  +1014  ``start_i`` into a bank copy
-   ======================= ========= ========= ====== ====== ===============================================
+   ========================= ========= ========= ====== ====== ===============================================
+   module                    cells     registers report est.   worst path
+   ========================= ========= ========= ====== ====== ===============================================
+   ``svl_fdeq_filt`` P=32    2,688,430 433,421   +61.8  +59.9  twiddle product of the first inverse section
+   ``svl_fdeq_bank`` N=128   181,378   65,537    +1768  +1040  ``filter_i`` into a bank copy
+   ``svl_fdeq_bank`` N=256   368,604   131,073   +1874  +1014  ``start_i`` into a bank copy
+   ``svl_fdeq_engine`` P=32  1,044,322 143,181   -66.3  +3.4   operand select into a gradient product
+   ``svl_fdeq_engine`` P=96  2,203,302 294,294   -87.2  +10.5  operand select into a gradient product
+   ``svl_fdeq_taps`` P=32    158,420   25,572    +751   +847   centroid tap copy into its square
+   ``svl_fdeq_taps`` P=96    158,571   25,572    +724   +836   centroid tap copy into its square
+   ========================= ========= ========= ====== ====== ===============================================
+
+The filter and bank rows ran on ``c5e4ca2``, the engine and taps rows on
+``40d8a8d``.
 
 With the unit's constraints (625 ps on every input) the filter path misses
 by 163 ps, only on paths from its coefficient port. Each bin product is
@@ -214,7 +222,13 @@ Misses and gaps
 - Every figure here predates the last change to ``svl_pkg``, which widened
   the sideband and configuration structures, and none has been run again
   since.
-- ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and its
-  adaptation (``svl_fdeq_taps``, ``svl_fdeq_stat``, ``svl_fdeq_engine``) at
-  either build have not been synthesized. The filter path at P = 32 took
-  7 GB, and P = 96 is about twice its size.
+- ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and
+  ``svl_fdeq_stat`` at either build have not been synthesized. The filter
+  path at P = 32 took 7 GB, and P = 96 is about twice its size.
+- ``svl_fdeq_engine`` misses the clock by the report slack at both builds
+  (-66.3 ps at P = 32, -87.2 ps at P = 96) and meets it by the layout
+  estimate. The path runs from a copy of the operand select through the
+  multiplexer of the error and spectrum operands into a partial product
+  register. The same run at P = 32 on ``60578b0``, before the working
+  configuration moved into the engine, gave -109.8 ps on the same path with
+  1,042,008 cells (142,520 registers).
