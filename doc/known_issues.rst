@@ -137,15 +137,26 @@ Frequency-domain builds and the determinant form
   small build (``make sim-fdeq_converge``, long), and the chain does not yet
   lock at the reset steps (above).
 - ``svl_fdeq`` has no synthesis as a whole unit and no layout. Its filter
-  path at P = 96 has not been synthesized (7 GB at P = 32). The engine at
-  P = 32 misses the clock by 47.3 ps inside the shared transform with its
-  clock enable, in a run of the engine alone (``make synth-unit
-  UNIT=svl_fdeq_engine P=32``). The filter path misses by 163 ps on paths
+  path at P = 96 has not been synthesized (7 GB at P = 32). The engine
+  misses the clock by 66.3 ps at P = 32 and 87.2 ps at P = 96 on the operand
+  select into a gradient product, in a run of the engine alone with the
+  constraints of a sub-module (``make synth-unit UNIT=svl_fdeq_engine
+  SYNTH_SDC=syn/svl_part.sdc``), and meets the layout estimate by 3 to
+  10 ps. The filter path misses by 163 ps on paths
   from its coefficient port under the unit constraints and meets with the
   constraints of a sub-module (+61.8 ps). No FD netlist has been run from an
   unknown state.
 - The spectrum FIFO of ``svl_fdeq`` (eight entries of 2N x 32 + 10 bits) maps
   to 179 register file macros at P = 32 and 357 at P = 96.
+- The 15-tap equalizer (``svl_eq_adapt``) loads its working configuration
+  when the error of a new epoch's first block returns, about 44 cycles after
+  that block entered ``svl_cpr``. At P = 96 the commit-pending status clears
+  about 48 cycles after it, so a commit written at once reaches ``cfg_i``
+  only 4 cycles and one register access after the load. The order holds, but
+  with that margin. The monitor decides the equalizer's last phase, which
+  arms the pilot-loss interrupt, from the active format and ``DD_EN`` rather
+  than from the equalizer's own copy, so for a few cycles after a commit the
+  arming can follow the new values early.
 - The error buffer of ``svl_fdeq`` holds one marked block. Twenty-seven or
   more idle cycles between steps k + 32 and k + 72 of a mark overwrite it,
   which an assertion reports. The EB never stalls that long.
