@@ -32,6 +32,7 @@ module svl_demap_noise
   localparam int GROUP = LANES / GROUPS;
   localparam int PART_W = SIG_W + $clog2(GROUP);
   localparam int TOTAL_W = PART_W + $clog2(GROUPS);
+  localparam int CARRY_W = $clog2(GROUPS);
   localparam int NOISE_W = 31;  // 8 fraction bits
   localparam int SIGNAL_W = 28;  // 4 fraction bits, only reported
   localparam int SIGNAL_FRAC = 4;
@@ -162,27 +163,32 @@ module svl_demap_noise
   // BLOCK SUM
   logic [GROUPS-1:0][PART_W-1:0] part_d, part_q;
   logic [GROUPS-1:0][PART_W-1:0] sig_part_d, sig_part_q;
+  logic [CARRY_W-1:0] carry_d, carry_q;  // carry out of the parts' five low bits
+  logic [CARRY_W-1:0] sig_carry_d, sig_carry_q;
   logic [POW_W-1:0] mean_d, mean_q;
   logic [SIG_W-1:0] sig_mean_d, sig_mean_q;
 
-  // ((sum of parts) >> 5) * MEAN_MUL >> 11, taken as one sum of shifted terms. Each part
-  // enters without its five low bits, and their own sum supplies the carry that the
-  // truncation of the total would keep. Synthesis then builds a single carry-save tree
-  // instead of an adder in front of the constant product.
-  function automatic logic [MEAN_W-1:0] scaled_mean(logic [GROUPS-1:0][PART_W-1:0] parts);
-    logic [4+$clog2(GROUPS+1):0] low;
-    logic [MEAN_W-1:0] sum;
+  // The part stage adds the five low bits of the parts and keeps only their carry, so the
+  // mean stage starts its sum of shifted terms at once. ((sum of parts) >> 5) equals the sum
+  // of (part >> 5) plus that carry, and the carry enters the product as one term.
+  function automatic logic [CARRY_W-1:0] low_carry(logic [GROUPS-1:0][PART_W-1:0] parts);
+    logic [CARRY_W+4:0] low;
     low = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      low = low + (5 + $clog2(GROUPS + 1))'(parts[g][4:0]);
+      low = low + (CARRY_W + 5)'(parts[g][4:0]);
     end
-    sum = '0;
+    return CARRY_W'(low >> 5);
+  endfunction
+
+  function automatic logic [MEAN_W-1:0] scaled_mean(logic [GROUPS-1:0][PART_W-1:0] parts,
+                                                    logic [CARRY_W-1:0] carry);
+    logic [MEAN_W-1:0] sum;
+    sum = MEAN_W'(carry) * MEAN_W'(MEAN_MUL);
     for (int i = 0; i < 16; i++) begin
       if (((MEAN_MUL >> i) & 1) != 0) begin
         for (int g = 0; g < GROUPS; g++) begin
           sum = sum + (MEAN_W'(parts[g] >> 5) << i);
         end
-        sum = sum + (MEAN_W'(low >> 5) << i);
       end
     end
     return sum >> 11;
@@ -197,8 +203,10 @@ module svl_demap_noise
         sig_part_d[g] = sig_part_d[g] + PART_W'(sig_power_q[g*GROUP+i]);
       end
     end
-    mean_d = POW_W'(scaled_mean(part_q));
-    sig_mean_d = SIG_W'(scaled_mean(sig_part_q));
+    carry_d = low_carry(part_d);
+    sig_carry_d = low_carry(sig_part_d);
+    mean_d = POW_W'(scaled_mean(part_q, carry_q));
+    sig_mean_d = SIG_W'(scaled_mean(sig_part_q, sig_carry_q));
   end
 
   // LEAKY AVERAGES
@@ -251,9 +259,11 @@ module svl_demap_noise
     if (valid_i) begin
       power_q <= power_d;
       part_q <= part_d;
+      carry_q <= carry_d;
       mean_q <= mean_d;
       sig_power_q <= sig_power_d;
       sig_part_q <= sig_part_d;
+      sig_carry_q <= sig_carry_d;
       sig_mean_q <= sig_mean_d;
     end
   end
@@ -306,7 +316,7 @@ module svl_demap_noise
   assign noise_o = (noise_q >> 12) > NOISE_W'(16'hFFFF) ? 16'hFFFF : 16'(noise_q >> 12);
   assign signal_o = (signal_q >> 8) > SIGNAL_W'(16'hFFFF) ? 16'hFFFF : 16'(signal_q >> 8);
 
-  `SVL_ASSERT_INIT(a_lane_groups, LANES % GROUPS == 0)
+  `SVL_ASSERT_INIT(a_lane_groups, LANES % GROUPS == 0 && GROUPS > 1)
   `SVL_ASSERT(a_recip_range, recip_q >= 10'd514 && recip_q <= 10'd1016, clk_i, rst_ni)
   `SVL_ASSERT(a_recip_qam_range, recip_qam_q >= 10'd230 && recip_qam_q <= 10'd454, clk_i, rst_ni)
   `SVL_ASSERT(a_fill_order, (!full_c_q || full_b_q) && (!full_b_q || full_a_q), clk_i, rst_ni)
