@@ -37,6 +37,7 @@ module svl_demap_noise
   localparam int SIGNAL_W = 28;  // 4 fraction bits, only reported
   localparam int SIGNAL_FRAC = 4;
   localparam int FRAC = 8;
+  localparam int MASK_W = 15;
   localparam int MEAN_MUL = (65536 + LANES / 2) / LANES;  // 2^16 / P rounded, no divider
   localparam int MEAN_W = TOTAL_W - 5 + 11;
   localparam int QAM_INNER = SYM_QAM_D;
@@ -126,13 +127,15 @@ module svl_demap_noise
   localparam logic [63:0][RECIP_W-1:0] RECIP_QAM = scale_table();
 
   // PIPELINE CONTROL
-  logic       full_a_q;
-  logic       full_b_q;
-  logic       full_c_q;
-  logic [3:0] shift_a_q;
-  logic [3:0] shift_b_q;
-  (* keep *)logic [3:0] shift_c_q;
-  (* keep *)logic [3:0] shift_sig_q;  // copy of shift_c_q for the symbol power
+  logic              full_a_q;
+  logic              full_b_q;
+  logic              full_c_q;
+  logic [       3:0] shift_a_q;
+  logic [       3:0] shift_b_q;
+  (* keep *)logic [       3:0] shift_c_q;
+  (* keep *)logic [       3:0] shift_sig_q;  // copy of shift_c_q for the symbol power
+  (* keep *)logic [MASK_W-1:0] mask_c_q;  // ones below bit shift_c_q
+  (* keep *)logic [MASK_W-1:0] mask_sig_q;
 
   // DECISION ERROR AND SYMBOL POWER
   function automatic logic signed [ERR_W-1:0] decision(logic signed [SYM_W-1:0] value, logic inner,
@@ -213,24 +216,31 @@ module svl_demap_noise
   // a + ((m - a) >>> s) is formed as a - (a >> s) + (m >> s) - borrow, where the borrow is
   // set when the low s bits of m are below those of a. Both sums are built and the borrow
   // only selects one, so the loop through a holds a single carry chain. The result is
-  // the same.
+  // the same. The mask of the low s bits is registered beside the shift. Synthesis feeds
+  // the borrow into the carry input of one adder, and decoding the wide-fanout shift in
+  // front of it was too slow at P = 96.
   logic [NOISE_W-1:0] noise_d, noise_q;
   logic [SIGNAL_W-1:0] signal_d, signal_q;
 
+  function automatic logic [MASK_W-1:0] low_mask(logic [3:0] shift);
+    return ~(MASK_W'('1) << shift);
+  endfunction
+
   function automatic logic [NOISE_W-1:0] leak(logic [NOISE_W-1:0] average,
-                                              logic [NOISE_W-1:0] target, logic [3:0] shift);
+                                              logic [NOISE_W-1:0] target, logic [3:0] shift,
+                                              logic [MASK_W-1:0] low);
     logic [NOISE_W-1:0] mask;
     logic [NOISE_W-1:0] less;
     logic [NOISE_W-1:0] more;
-    mask = ~(NOISE_W'('1) << shift);
+    mask = NOISE_W'(low);
     less = average + ~(average >> shift) + (target >> shift);
     more = average + ~(average >> shift) + (target >> shift) + NOISE_W'(1);
     return ((target & mask) < (average & mask)) ? less : more;
   endfunction
 
-  assign noise_d = leak(noise_q, NOISE_W'({mean_q, FRAC'(0)}), shift_c_q);
+  assign noise_d = leak(noise_q, NOISE_W'({mean_q, FRAC'(0)}), shift_c_q, mask_c_q);
   assign signal_d = SIGNAL_W'(leak(
-      NOISE_W'(signal_q), NOISE_W'({sig_mean_q, SIGNAL_FRAC'(0)}), shift_sig_q
+      NOISE_W'(signal_q), NOISE_W'({sig_mean_q, SIGNAL_FRAC'(0)}), shift_sig_q, mask_sig_q
   ));
 
   // NORMALIZE AND TABLE
@@ -277,6 +287,8 @@ module svl_demap_noise
       shift_b_q <= '0;
       shift_c_q <= '0;
       shift_sig_q <= '0;
+      mask_c_q <= '0;
+      mask_sig_q <= '0;
       noise_q <= NOISE_START;
       signal_q <= SIGNAL_START;
       recip_q <= RECIP_START;
@@ -300,6 +312,8 @@ module svl_demap_noise
       shift_b_q <= shift_a_q;
       shift_c_q <= shift_b_q;
       shift_sig_q <= shift_b_q;
+      mask_c_q <= low_mask(shift_b_q);
+      mask_sig_q <= low_mask(shift_b_q);
       if (full_c_q) begin
         noise_q  <= noise_d;
         signal_q <= signal_d;
@@ -319,6 +333,8 @@ module svl_demap_noise
   `SVL_ASSERT_INIT(a_lane_groups, LANES % GROUPS == 0 && GROUPS > 1)
   `SVL_ASSERT(a_recip_range, recip_q >= 10'd514 && recip_q <= 10'd1016, clk_i, rst_ni)
   `SVL_ASSERT(a_recip_qam_range, recip_qam_q >= 10'd230 && recip_qam_q <= 10'd454, clk_i, rst_ni)
+  `SVL_ASSERT(a_mask_shift, mask_c_q == low_mask(shift_c_q) && mask_sig_q == low_mask(shift_sig_q),
+              clk_i, rst_ni)
   `SVL_ASSERT(a_fill_order, (!full_c_q || full_b_q) && (!full_b_q || full_a_q), clk_i, rst_ni)
 
 endmodule
