@@ -105,7 +105,7 @@ Small build
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
    ``svl_cpr``         fb1c673 1,048,442 230,096   +152   +1     integral step into the block-start phase
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
-   ``svl_demap``       7ed4991 189,296   20,360    +40.9  +7.8   leaky noise average
+   ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
    ``svl_regs``        3be2be2 3,711     962       +705   +619   APB address to read data
    ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
    ``svl_top`` glue    3be2be2 6,801     1,986     +1093  +295   APB address to read data
@@ -113,7 +113,7 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,045,117 cells, 1,274,719 of them registers, and 74 register file macros
+8,045,023 cells, 1,274,632 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -122,9 +122,10 @@ which tripled its cells. The sums above count ``svl_tloop`` as it was before,
 and every other row but ``svl_demap`` predates it.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
-for 2,750 ps. ``svl_demap`` has 41 ps to spare on its leaky noise average,
-whose subtract and add synthesis builds differently from run to run, so its
-margin is small in either build. The worst paths of ``svl_fe`` and the glue
+for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
+whose subtract and add synthesis builds differently from run to run (41 ps
+on ``7ed4991``), so its margin is small in either build. The next end of the
+same average has 97 ps. The worst paths of ``svl_fe`` and the glue
 start at input ports, which inside ``svl_top`` leave registers and have more
 margin.
 
@@ -154,22 +155,26 @@ Large build
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
-   ``svl_demap``        1     562,617    58,678    105    88,174    -70.6  +91    leaky noise average
+   ``svl_demap``        1     560,869    58,702    105    88,170    +75.3  +14    low-bit carry into the signal mean
    ``svl_regs``         1     4,355      1,150     0      730       +779   +696   APB address to read data
    ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
    glue                 1     23         3         0      2         +2984  +1     reset synchronizer
-   total                      22,081,804 3,258,042 208    3,349,653 -70.6
+   total                      22,080,056 3,258,066 208    3,349,649 +29
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
 ``svl_cpr``, ``svl_regs`` and the glue ran on ``689db18``, ``svl_demap`` on
-``7ed4991`` (``make synth-unit UNIT=svl_demap P=96``, the same run as its
+``77a7602`` (``make synth-unit UNIT=svl_demap P=96``, the same run as its
 row) and every other row on ``807081d``.
 
-Every row but ``svl_demap`` meets the clock by the report slack. The
-tightest of them is the equalizer's filter lane group (+29 ps). ``svl_demap``
-misses by 70.6 ps on its leaky noise average (see Misses and gaps). The
+Every row meets the clock by the report slack. The tightest is the
+equalizer's filter lane group (+29 ps). ``svl_demap`` missed by 70.6 ps on
+``7ed4991``, from the partial sums into the signal mean of its noise
+estimate. We now register the carry of the parts' five low bits in the part
+stage, and the leaky averages take the mask of their borrow from a register
+loaded with the shift. Both keep every result and the latency. The estimate
+of +14 ps is on the symbol products of the LLR path. The
 paths from the boxed FFTs into the coefficient products of ``svl_cd`` start
 at the tool's estimate of 0.4 of the period, and none of them is among the
 20 worst ends.
@@ -206,15 +211,6 @@ Misses and gaps
   block-start phase. Built for 2,750 ps it meets the clock with 152 ps to
   spare for 0.7% more cells. Two RTL rewrites of the loop at the plain
   target gave -78 to -164 ps for the loop alone.
-- ``svl_demap`` at P = 96 misses the clock by 70.6 ps (report slack, +91 ps
-  estimate) on ``7ed4991``, from the partial sum into the signal mean of the
-  leaky noise average of polarization 0. The same path of polarization 1 has
-  +69 ps. The RTL of ``5b11c2d``, before the read hold of the RAM wrapper,
-  gave +26.5 ps on the same command. The noise average has no path to or
-  from the output FIFO, so we put the miss down to how synthesis builds its
-  subtract and add, which changes with the rest of the netlist. Built for
-  3,000 ps (``SYNTH_PERIOD=3000``) the unit still misses by 11.6 ps, on the
-  noise output of the same average.
 - ``svl_cpr`` at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. It is judged by its four rows above.
 - ``svl_eq`` at P = 96 has not been synthesized as one unit, which would take
