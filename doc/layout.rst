@@ -155,7 +155,7 @@ Results
    ``svl_regs_P32``           9d87f97   5,820   1,870    +1163.1  +1529.6  +55.1   +41.4   0    0        proved
    ``svl_mon_P32``            9d87f97   4,812   1,615    +1774.1  +1827.8  +31.2   +24.7   0    0        proved
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
-   ``svl_demap_P32``          7ed4991   241,920 70,457   +612.2   +1827.2  +48.9   +5.8    0    0        proved
+   ``svl_demap_P32``          77a7602   245,824 70,367   +725.0   +1750.3  +49.9   +4.6    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
    ``svl_foe_P8``             f75e872   106,902 31,674   +492.0   +1769.8  +43.4   +15.9   0    0        proved
    ``svl_fe_iq_P32``          f75e872   126,993 34,827   +663.0   +1636.2  +46.3   +26.1   0    0        proved
@@ -229,7 +229,7 @@ the one-way mode, so together they make the claim of the direct check.
    ====================== ==================================== ======================================================================
    ``svl_interp_P32``     routed 40 s, synthesized 51 min      ``make pnr-equiv-steps RUN=svl_interp_P32 PNR_EQUIV_RSS=10``
    ``svl_cpr_rotate_P32`` routed 21 s, synthesized 138 s       ``make pnr-equiv-steps RUN=svl_cpr_rotate_P32 PNR_EQUIV_RSS=10``
-   ``svl_demap_P32``      proved in 5 min                      ``make pnr-unit RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``
+   ``svl_demap_P32``      proved in 6 min                      ``make pnr-unit RUN=svl_demap_P32 PNR_EQUIV_WALL=4500``
    ``svl_eq_grad_P32``    proved in 25 min, 2.2 GB             ``make pnr-equiv RUN=svl_eq_grad_P32 PNR_EQUIV_RSS=3``
    ``svl_cd_cmul_N128``   proved in 8 min                      ``make pnr-equiv RUN=svl_cd_cmul_N128 PNR_EQUIV_WALL=3600``
    ``svl_eq_fir_S4``      routed proved, synthesized no answer ``make pnr-equiv-steps RUN=svl_eq_fir_S4`` (2,404 points open)
@@ -304,7 +304,7 @@ registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
    ================================= ===================== ======= ======== ======= ===================================================
    test                              netlist               cells   wall     memory  make target
    ================================= ===================== ======= ======== ======= ===================================================
-   ``test_demap`` (4 tests)          routed, P = 32        241,920 3.5 min  3.6 GB  ``make sim-demap_gate``
+   ``test_demap`` (4 tests)          routed, P = 32        245,824 5.1 min  3.6 GB  ``make sim-demap_gate``
    ``test_demap`` (4 tests)          synthesized, earlier  190,535 14.8 min 3.3 GB  ``make sim-demap_gate GATE_NETLIST=synth``
    ``test_pilot`` (3 tests)          synthesized, earlier  121,146 51.2 min 1.9 GB  ``make sim-pilot_gate GATE_NETLIST=synth``
    ``test_timing.test_loop_bittrue`` synthesized, P = 32   645,417 5.3 min  11.1 GB ``make sim-timing_gate GATE_NETLIST=synth``
