@@ -174,7 +174,7 @@ equalizer's filter lane group (+29 ps). ``svl_demap`` missed by 70.6 ps on
 estimate. We now register the carry of the parts' five low bits in the part
 stage, and the leaky averages take the mask of their borrow from a register
 loaded with the shift. Both keep every result and the latency. The estimate
-of +14 ps is on the symbol products of the LLR path. The
+of +14 ps is on the scaling products of the LLRs. The
 paths from the boxed FFTs into the coefficient products of ``svl_cd`` start
 at the tool's estimate of 0.4 of the period, and none of them is among the
 20 worst ends.
