@@ -630,13 +630,60 @@ module svl_regs
   end
 
   // Pending clears once a block of the current epoch reaches the demapper.
+  logic pending_d;
+
+  always_comb begin
+    pending_d = pending_q;
+    if (commit) begin
+      pending_d = 1'b1;
+    end else if (out_epoch_i == epoch_q) begin
+      pending_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-    end else if (commit) begin
-      pending_q <= 1'b1;
-    end else if (out_epoch_i == epoch_q) begin
-      pending_q <= 1'b0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  // WRITE STROBES TO OTHER UNITS
+  // The strobes are registered at the end of the setup phase, because APB holds
+  // the address and data until the access phase, which always follows and
+  // completes. The coefficient strobe still drops in the access cycle while a
+  // bank swap is pending, because the CD unit may finish the swap at that edge.
+  logic        setup;
+  logic        coef_write_q;
+  logic        snapshot_q;
+  logic        tap_snap_q;
+  logic [31:0] wdata_q;
+  logic [ 3:0] strb_q;
+  logic        ctrl_next;
+
+  assign setup = psel_i && !access;
+  assign ctrl_next = setup && pwrite_i && is_ctrl && !(ctrl_bits[CtrlCommit] && pending_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_write_q <= 1'b0;
+      snapshot_q   <= 1'b0;
+      tap_snap_q   <= 1'b0;
+    end else begin
+      coef_write_q <= setup && pwrite_i && is_coef;
+      snapshot_q   <= ctrl_next && ctrl_bits[CtrlSnapshot];
+      tap_snap_q   <= ctrl_next && ctrl_bits[CtrlTapSnapshot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_q <= '0;
+      strb_q  <= '0;
+    end else if (setup) begin
+      wdata_q <= pwdata_i;
+      strb_q  <= pstrb_i;
     end
   end
 
@@ -652,8 +699,8 @@ module svl_regs
     end
   end
 
-  assign snapshot_o = ctrl_write && ctrl_bits[CtrlSnapshot];
-  assign tap_snap_o = ctrl_write && ctrl_bits[CtrlTapSnapshot];
+  assign snapshot_o = snapshot_q;
+  assign tap_snap_o = tap_snap_q;
 
   // INTERRUPTS
   logic [IRQ_N-1:0] irq_clear;
@@ -744,14 +791,24 @@ module svl_regs
   // COEFFICIENT PORT
   assign coef_bank_o = !active_q.cd.bank;
   assign coef_addr_o = COEF_AW'(word_addr - AddrCoefFirst);
-  assign coef_we_o = write_ok && is_coef;
-  assign coef_wdata_o = coef_t'(merge_strb(coef_rdata_i, pwdata_i, pstrb_i));
+  assign coef_we_o = coef_write_q && !swap_pending;
+  assign coef_wdata_o = coef_t'(merge_strb(coef_rdata_i, wdata_q, strb_q));
 
   // TAP WINDOW
   if (EQ_FD != 0) begin : g_fd_taps
+    logic write_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= setup && pwrite_i && is_fd_tap;
+      end
+    end
+
     assign tap_addr_o = 9'(word_addr - AddrFdTapFirst);
-    assign tap_we_o = write_ok && is_fd_tap;
-    assign tap_wdata_o = merge_strb(tap_rdata_i, pwdata_i, pstrb_i);
+    assign tap_we_o = write_q;
+    assign tap_wdata_o = merge_strb(tap_rdata_i, wdata_q, strb_q);
   end else begin : g_eq_taps
     assign tap_addr_o = 9'(word_addr - AddrTapFirst);
     assign tap_we_o = 1'b0;
@@ -772,6 +829,10 @@ module svl_regs
   `SVL_ASSERT(a_snapshot_one_cycle, snapshot_o |=> !snapshot_o, clk_i, rst_ni)
   `SVL_ASSERT(a_tap_snap_one_cycle, tap_snap_o |=> !tap_snap_o, clk_i, rst_ni)
   `SVL_ASSERT(a_tap_write_in_window, tap_we_o |-> access && pwrite_i && is_fd_tap, clk_i, rst_ni)
+  `SVL_ASSERT(a_setup_then_access, setup |=> access, clk_i, rst_ni)
+  `SVL_ASSERT(a_data_stable, access |-> pwdata_i == wdata_q && pstrb_i == strb_q, clk_i, rst_ni)
+  `SVL_ASSERT(a_coef_write, coef_we_o == (write_ok && is_coef), clk_i, rst_ni)
+  `SVL_ASSERT(a_snapshot, snapshot_o == (ctrl_write && ctrl_bits[CtrlSnapshot]), clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
   `SVL_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
 
