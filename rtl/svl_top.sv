@@ -40,13 +40,34 @@ module svl_top
   localparam int EP4 = P / 4;
 
   // RESET
-  logic rst_n;
+  // Each unit takes a reset copy of its own, so no reset net spans two units.
+  localparam int RstGlue = 0;
+  localparam int RstRegs = 1;
+  localparam int RstFe = 2;
+  localparam int RstCd = 3;
+  localparam int RstInterp = 4;
+  localparam int RstEbuf = 5;
+  localparam int RstTloop = 6;
+  localparam int RstEq = 7;
+  localparam int RstFoe = 8;
+  localparam int RstCpr = 9;
+  localparam int RstPilot = 10;
+  localparam int RstDemap = 11;
+  localparam int RstMon = 12;
+  localparam int RstCopies = 13;
 
-  svl_reset_sync u_reset_sync (
+  logic [RstCopies-1:0] unit_rst_n;
+  logic                 rst_n;
+
+  svl_reset_sync #(
+      .COPIES(RstCopies)
+  ) u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(unit_rst_n)
   );
+
+  assign rst_n = unit_rst_n[RstGlue];
 
   // REGISTERS
   cfg_t                    cfg;
@@ -75,7 +96,7 @@ module svl_top
       .EQ_FD(EQ_FD)
   ) u_regs (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (unit_rst_n[RstRegs]),
       .psel_i       (psel_i),
       .penable_i    (penable_i),
       .pwrite_i     (pwrite_i),
@@ -118,7 +139,7 @@ module svl_top
       .P(P)
   ) u_fe (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (unit_rst_n[RstFe]),
       .restart_i(restart),
       .cfg_i    (cfg.fe),
       .epoch_i  (epoch),
@@ -158,7 +179,7 @@ module svl_top
       .P(P)
   ) u_cd (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (unit_rst_n[RstCd]),
       .cfg_i       (cfg.cd),
       .x_i         (fe_x),
       .y_i         (fe_y),
@@ -187,7 +208,7 @@ module svl_top
       .P(P)
   ) u_interp (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (unit_rst_n[RstInterp]),
       .x_i        (cd_x),
       .y_i        (cd_y),
       .side_i     (cd_side),
@@ -211,7 +232,7 @@ module svl_top
       .P(P)
   ) u_ebuf (
       .clk_i   (clk_i),
-      .rst_ni  (rst_n),
+      .rst_ni  (unit_rst_n[RstEbuf]),
       .x_i     (ip_x),
       .y_i     (ip_y),
       .skip_i  (ip_skip),
@@ -234,7 +255,7 @@ module svl_top
       .P(P)
   ) u_tloop (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (unit_rst_n[RstTloop]),
       .restart_i       (loop_restart),
       .cfg_i           (cfg.tl),
       .cd_x_i          (cd_x),
@@ -279,7 +300,7 @@ module svl_top
         .P(P)
     ) u_eq (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (unit_rst_n[RstEq]),
         .restart_i       (chain_restart),
         .cfg_i           (cfg.eq),
         .mod_i           (cfg.mod),
@@ -307,7 +328,7 @@ module svl_top
         .P(P)
     ) u_fdeq (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (unit_rst_n[RstEq]),
         .restart_i       (chain_restart),
         .cfg_i           (cfg.fdeq),
         .mod_i           (cfg.mod),
@@ -346,7 +367,7 @@ module svl_top
       .P(P)
   ) u_foe (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (unit_rst_n[RstFoe]),
       .restart_i(chain_restart),
       .cfg_i    (cfg.foe),
       .x_i      (eq_x),
@@ -372,7 +393,7 @@ module svl_top
       .EQ_FD(EQ_FD)
   ) u_cpr (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (unit_rst_n[RstCpr]),
       .restart_i   (chain_restart),
       .pilot_lock_i(pl_stat.lock),
       .cfg_i       (cfg.cpr),
@@ -405,7 +426,7 @@ module svl_top
       .EQ_FD(EQ_FD)
   ) u_pilot (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (unit_rst_n[RstPilot]),
       .restart_i(chain_restart),
       .cfg_i    (cfg.pilot),
       .x_i      (cpr_x),
@@ -428,7 +449,7 @@ module svl_top
       .P(P)
   ) u_demap (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (unit_rst_n[RstDemap]),
       .restart_i      (chain_restart),
       .cfg_i          (cfg.demap),
       .mod_i          (cfg.mod),
@@ -452,7 +473,7 @@ module svl_top
       .P(P)
   ) u_mon (
       .clk_i     (clk_i),
-      .rst_ni    (rst_n),
+      .rst_ni    (unit_rst_n[RstMon]),
       .restart_i (restart),
       .snapshot_i(snapshot),
       .dd_en_i   ((EQ_FD != 0) ? cfg.fdeq.dd_en : cfg.eq.dd_en),
