@@ -183,6 +183,12 @@ module svl_cpr
 
   assign tag = {tag_q, tag_in};
 
+  // The sub-modules read no tag before ST_IN, and their ports are timed as
+  // leaving registers, so the combinational head of the pipeline stays here.
+  cpr_tag_t [TAGS-1:0] part_tag;
+
+  assign part_tag = {tag_q, cpr_tag_t'('0)};
+
   // ERROR LANE TAGS
   cpr_err_tag_t [TAGS-1:0] err_tag;
 
@@ -235,6 +241,10 @@ module svl_cpr
     assign err_tag = {err_tag_q, err_tag_in};
   end
 
+  cpr_err_tag_t [TAGS-1:0] part_err_tag;
+
+  assign part_err_tag = {err_tag[TAGS-1:1], cpr_err_tag_t'('0)};
+
   // INPUT REGISTERS
   sym_t [1:0][P-1:0] pol_q;
   logic [PHASE_W-1:0] foe_ph0_q;
@@ -264,10 +274,10 @@ module svl_cpr
     // The DPLL counts its blocks from the latest restart or clear of its own.
     always_comb begin
       for (int s = 0; s < TAGS; s++) begin
-        loop_tag[s] = tag[s];
-        loop_tag[s].first = tag[s].first || tag[s].clear[pol];
-        loop_tag[s].age = tag[s].loop_age[pol];
-        loop_tag[s].rearm = tag[s].pilot_loss[pol];
+        loop_tag[s] = part_tag[s];
+        loop_tag[s].first = part_tag[s].first || part_tag[s].clear[pol];
+        loop_tag[s].age = part_tag[s].loop_age[pol];
+        loop_tag[s].rearm = part_tag[s].pilot_loss[pol];
       end
     end
 
@@ -319,7 +329,7 @@ module svl_cpr
     ) u_vv (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .tag_i   (tag),
+        .tag_i   (part_tag),
         .x_i     (pol_q[pol]),
         .theta_i (theta),
         .vv_o    (vv),
@@ -349,7 +359,7 @@ module svl_cpr
     ) u_rotate (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .err_tag_i(err_tag),
+        .err_tag_i(part_err_tag),
         .x_mid_i  (pol_mid),
         .foe_ph0_i(foe_ph0_q),
         .foe_dw_i (foe_dw_q),
