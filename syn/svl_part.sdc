@@ -1,6 +1,8 @@
 # Constraints of a sub-module that is synthesized alone for the bottom-up build.
-# Each of its ports meets a register or a macro output inside its unit, so the
-# port delays stand for a clock-to-output time instead of a share of the period.
+# The port delays stand for a clock-to-output time instead of a share of the
+# period, so they hold only where the unit drives each input from a register
+# or a macro output and takes each output into one. make boundary-check checks
+# that for the tag inputs of the carrier recovery sub-modules alone.
 # 250 ps covers the register file macros' 218 ps read time.
 set clock_period 3125
 
