@@ -80,13 +80,14 @@ def main():
     cells, drivers, loads = read(args.netlist)
     failures = []
     checked = 0
+    found_pins = set()
     for name, (kind, pins) in sorted(cells.items()):
         if kind not in args.boxes:
             continue
         for pin in args.pins:
             if pin not in pins:
-                failures.append(f'{name}: no pin {pin}')
                 continue
+            found_pins.add(pin)
             for net in pins[pin]:
                 checked += 1
                 found = depth(net, cells, drivers, args.cells)
@@ -94,8 +95,8 @@ def main():
                     failures.append(f'{name}/{pin} ({net}): more than {args.cells} cells from a register')
                 elif args.own and len(loads.get(net, [])) != 1:
                     failures.append(f'{name}/{pin} ({net}): {len(loads.get(net, []))} loads')
-    if checked == 0:
-        failures.append('no box pin found')
+    for pin in sorted(set(args.pins) - found_pins):
+        failures.append(f'no box has a pin {pin}')
     print(f'box pins          {checked}')
     for failure in failures[:40]:
         print(f'fail              {failure}')
