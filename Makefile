@@ -21,6 +21,7 @@ include tools/elab.mk
 include tools/synth.mk
 include tools/equiv.mk
 include tools/pnr.mk
+include tools/boundary.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
