@@ -92,7 +92,7 @@ def main():
                 checked += 1
                 found = depth(net, cells, drivers, args.cells)
                 if found is None:
-                    failures.append(f'{name}/{pin} ({net}): more than {args.cells} cells from a register')
+                    failures.append(f'{name}/{pin} ({net}): no register or constant within {args.cells} cells')
                 elif args.own and len(loads.get(net, [])) != 1:
                     failures.append(f'{name}/{pin} ({net}): {len(loads.get(net, []))} loads')
     for pin in sorted(set(args.pins) - found_pins):
