@@ -70,7 +70,8 @@ Constraints
 - One clock of 3125 ps on ``clk_i``.
 - Every input but the clock has an input delay of 625 ps maximum and 100 ps
   minimum, and every output an output delay of 625 ps maximum and 50 ps
-  minimum.
+  minimum, except the maximum delays of the port pairs that share the period
+  across a unit boundary (Synthesis and timing, Unit boundaries).
 - ``rst_ni`` is timed like the other inputs, so recovery and removal are
   checked on every asynchronous reset pin once the reset tree is built. In
   synthesis (``syn/svl.sdc``) the reset is a false path, because it is not
@@ -152,8 +153,8 @@ Results
    ``svl_cpr_loop_P32``       e2ad887   45,307  12,595   +270.3   +1733.9  +52.2   +27.7   0    0        proved
    ``svl_interp_P32``         d76219f   511,753 152,965  +953.5   +1965.6  +37.5   +11.6   0    0        two steps
    ``svl_ebuf_P32``           ad3df92   48,077  12,958   +1301.6  +1955.2  +53.7   +26.1   0    0        proved
-   ``svl_regs_P32``           9d87f97   5,820   1,870    +1163.1  +1529.6  +55.1   +41.4   0    0        proved
-   ``svl_mon_P32``            9d87f97   4,812   1,615    +1774.1  +1827.8  +31.2   +24.7   0    0        proved
+   ``svl_regs_P32``           f88833e   6,437   2,048    +50.0    +87.8    +58.9   +43.8   0    0        proved
+   ``svl_mon_P32``            f88833e   4,853   1,629    +241.1   +309.7   +12.8   +23.9   0    0        proved
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
    ``svl_demap_P32``          e2ad887   235,561 68,700   +686.2   +1749.4  +41.0   +8.1    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
@@ -196,10 +197,14 @@ period of its row. Every block meets the pass criteria.
   ``svl_cd_bfp``, ``svl_cd_coef``, ``svl_eq_grad``, the sections of 128 and
   8 points, the inverse section of 32 and every row of ``e2ad887``. The
   blocks laid out before it met hold without it and were not laid out again.
-- The RTL of ``svl_regs`` and ``svl_mon`` has changed since their layout
-  (the ``CPR_REOPEN`` register, reset values and the monitor's pilot-loss
-  arming), and they were not laid out again.
-- No row has been laid out since the last change to ``svl_pkg``.
+- The worst setup paths of ``svl_regs`` and ``svl_mon`` are budgeted port
+  pairs (Synthesis and timing, Unit boundaries): the APB address through
+  ``svl_regs`` to ``tap_addr_o``, due at 750 ps, and a pilot lock through the
+  edge detectors of ``svl_mon`` to ``irq_src_o``, due at 1,000 ps.
+- Only ``svl_regs_P32`` and ``svl_mon_P32`` have been laid out since the last
+  change to ``svl_pkg``. The port pairs changed the constraints of every
+  block whose ports they name, and of those, ``svl_cd_coef_N128`` has not
+  been laid out again.
 
 Equivalence
 -----------

@@ -49,9 +49,85 @@ Constraints
   because the reset network is not buffered before placement. Layout times
   recovery and removal once the reset tree is built.
 
-A unit synthesized alone sees the full 625 ps at its inputs, although most of
-its inputs leave a register of the neighbouring unit, so paths from its input
-ports are pessimistic.
+Unit boundaries
+---------------
+
+The 625 ps budgets add up only where one side of a unit boundary is a
+register, because the driving unit may use the period up to 625 ps before
+its end and the receiving unit takes the value as arriving 625 ps after the
+edge. So we keep logic on one side only wherever the protocol allows it.
+
+- The register block decides its write strobes, write data and snapshot
+  pulses in the APB setup phase and registers them at its end, so they reach
+  the coefficient banks, the equalizer taps and the monitor from registers.
+- The top gives every unit a second synchronizer flop of its own, so the
+  glue's part of each reset net is one flop and one inverter on one unit pin.
+- The sub-modules of the carrier recovery take the tag pipeline from its
+  registers. Stage 0, which the unit forms from its inputs, reaches them as a
+  constant, because none of them reads it.
+
+A few paths pass logic on both sides of a boundary by design. For these the
+driver's output delay and the receiver's input delay add up to the period,
+by port name, in ``syn/svl.sdc`` and ``syn/pnr/svl_pnr.sdc``, so the two unit
+runs together time the whole path.
+
+.. list-table:: Budgeted port pairs
+   :header-rows: 1
+
+   * - driver
+     - receiver
+     - due, ps
+     - path
+   * - ``coef_rdata_o``, ``bank_use_o`` (``svl_cd``), ``tap_rdata_o``
+       (``svl_eq``, ``svl_fdeq``)
+     - ``coef_rdata_i``, ``cd_bank_use_i``, ``tap_rdata_i`` (``svl_regs``)
+     - 250
+     - read register or bank in use into the byte merge, read data and swap
+       term of ``svl_regs``
+   * - ``coef_addr_o``, ``coef_we_o``, ``coef_wdata_o``, ``tap_addr_o``,
+       ``tap_wdata_o`` (``svl_regs``)
+     - ``coef_addr_i``, ``coef_we_i``, ``coef_wdata_i`` (``svl_cd``),
+       ``tap_addr_i``, ``tap_wdata_i`` (``svl_eq``, ``svl_fdeq``)
+     - 750
+     - APB address or merged word through ``svl_regs`` into the read
+       registers and banks
+   * - ``irq_src_o`` (``svl_mon``)
+     - ``irq_src_i`` (``svl_regs``)
+     - 1000
+     - unit status through the edge detectors into the interrupt status
+       register
+
+``svl_cd_coef``, which is laid out alone, names the same ports ``rdata_o``,
+``bank_use_o``, ``addr_i``, ``we_i`` and ``wdata_i``. Every other input of a
+unit is due at 625 ps, and every other output has an output delay of
+625 ps.
+
+``make boundary-check`` synthesizes each unit of ``syn/boundary.tsv`` and
+fails if a path from a data input reaches an output that the row does not
+name, if a budgeted output is not due at its pair's time or if such a path
+has negative slack. It also follows the reset pins of every unit in the glue
+netlist, and the tag pins of the carrier recovery sub-modules with those
+sub-modules boxed, back to a register or a constant within one or two cells
+(``syn/boundary_boxes.tsv``).
+
+.. table:: ``make boundary-check``
+
+   ==================== ========= ===================== ======================================
+   row                  endpoints worst slack, ps       worst path
+   ==================== ========= ===================== ======================================
+   ``svl_regs`` P=32    83        +100.7                APB address to ``tap_addr_o``
+   ``svl_regs`` P=32 FD 115       +102.9                APB address to ``coef_addr_o``
+   ``svl_regs`` P=96    83        +100.7                APB address to ``tap_addr_o``
+   ``svl_mon`` P=32     5         +290.9                pilot lock to ``irq_src_o``
+   ==================== ========= ===================== ======================================
+
+The boxed rows pass: the 12 reset pins of the glue at P = 32 in both
+equalizer builds, each on a net of its own one inverter from its flop, and
+the 19,656 tag pin bits of the carrier recovery sub-modules at P = 32, each
+a constant or at most two cells from a register.
+
+Of the units, the check synthesizes ``svl_regs`` and ``svl_mon`` alone.
+Paths from input to output inside the other units have not been checked.
 
 A sub-module run alone in the bottom-up build takes ``syn/svl_part.sdc``
 instead, with 250 ps on every port, which covers the 218 ps read time of the
@@ -97,17 +173,17 @@ Small build
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
    ``svl_eq``          807081d 2,992,777 343,212   +203   +78    tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
-   ``svl_cpr``         fb1c673 1,048,442 230,096   +152   +1     integral step into the block-start phase
+   ``svl_cpr``         ccb0156 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
    ``svl_demap``       e1f9d79 184,327   18,756    +2     +54    leaky noise average
-   ``svl_regs``        3be2be2 3,711     962       +705   +619   APB address to read data
+   ``svl_regs``        ccb0156 4,660     1,191     +100.7 -0.2   APB address to tap address
    ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
-   ``svl_top`` glue    3be2be2 6,801     1,986     +1093  +295   APB address to read data
+   ``svl_top`` glue    ccb0156 45        15        +2922  +267   reset synchronizer into a unit copy
    =================== ======= ========= ========= ====== ====== =========================================
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,040,148 cells, 1,273,115 of them registers, and 74 register file macros
+8,022,010 cells, 1,271,411 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -117,9 +193,12 @@ which tripled its cells. The other rows and the sums above predate it.
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
 for 2,750 ps. ``svl_demap`` has 2 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run, so its
-margin is small in either build. The worst paths of ``svl_fe`` and the glue
-start at input ports, which inside ``svl_top`` leave registers and have more
-margin.
+margin is small in either build. The worst path of ``svl_fe`` starts at its
+configuration port, which inside ``svl_top`` leaves a register of
+``svl_regs`` and has more margin. The worst path of ``svl_regs`` is the read
+address, budgeted to 750 ps (Unit boundaries). Its estimate of -0.2 ps adds
+port buffers to a path of wires, and the layout meets it with 50 ps to spare
+(Layout and netlist checks).
 
 Large build
 -----------
@@ -148,16 +227,18 @@ Large build
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
    ``svl_demap``        1     546,664    53,873    105    85,941    +26    +106   leaky noise average
-   ``svl_regs``         1     4,355      1,150     0      730       +779   +696   APB address to read data
+   ``svl_regs``         1     4,665      1,191     0      766       +101   +4     APB address to tap address
    ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
-   glue                 1     23         3         0      2         +2984  +1     reset synchronizer
-   total                      22,065,851 3,253,237 208    3,347,420 +26
+   glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
+   total                      22,066,183 3,253,290 208    3,347,461 +26
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
-``svl_cpr``, ``svl_regs`` and the glue ran on ``689db18``, ``svl_demap`` on
-``e1f9d79`` and every other row on ``807081d``.
+``svl_regs`` and the glue ran on ``ccb0156``, those of ``svl_cpr`` on
+``689db18``, ``svl_demap`` on ``e1f9d79`` and every other row on
+``807081d``. The ``svl_cpr`` row predates the change that gives its
+sub-modules the tag pipeline from its registers.
 
 Every row meets the clock by the report slack. The tightest are
 ``svl_demap`` (+26 ps) and the equalizer's filter lane group (+29 ps). The
