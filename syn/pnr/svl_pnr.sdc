@@ -19,16 +19,17 @@ set_output_delay -clock clk -min 50 [all_outputs]
 # These ports carry a path that passes through logic on both sides of a unit
 # boundary, so each pair splits the period between driver and receiver and
 # the two unit runs together time the whole path. The read words and the bank
-# in use leave registers and are due 250 ps into the cycle. The read address,
-# the coefficient write strobe and the merged write words pass the register
-# block and are due at 750 ps. Of these names, rdata_o, bank_use_o, addr_i,
-# we_i and wdata_i are those of the coefficient banks laid out alone.
-set_output_delay -clock clk -max 2875 \
+# in use leave registers and are due at 625 ps, as the receiver's input delay
+# assumes. The read address, the coefficient write strobe and the merged
+# write words pass the register block and are due at 1000 ps. Of these names,
+# rdata_o, bank_use_o, addr_i, we_i and wdata_i are those of the coefficient
+# banks laid out alone.
+set_output_delay -clock clk -max 2500 \
   [get_ports -quiet {coef_rdata_o* rdata_o* bank_use_o tap_rdata_o*}]
-set_input_delay -clock clk -max 250 [get_ports -quiet {coef_rdata_i* cd_bank_use_i tap_rdata_i*}]
-set_output_delay -clock clk -max 2375 \
+set_input_delay -clock clk -max 625 [get_ports -quiet {coef_rdata_i* cd_bank_use_i tap_rdata_i*}]
+set_output_delay -clock clk -max 2125 \
   [get_ports -quiet {coef_addr_o* coef_we_o coef_wdata_o* tap_addr_o* tap_wdata_o*}]
-set_input_delay -clock clk -max 750 \
+set_input_delay -clock clk -max 1000 \
   [get_ports -quiet {coef_addr_i* coef_we_i coef_wdata_i* tap_addr_i* tap_wdata_i* addr_i* we_i wdata_i*}]
 
 # Interrupt sources pass the edge detectors of the monitor on their way from
