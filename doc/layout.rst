@@ -153,7 +153,7 @@ Results
    ``svl_cpr_loop_P32``       e2ad887   45,307  12,595   +270.3   +1733.9  +52.2   +27.7   0    0        proved
    ``svl_interp_P32``         d76219f   511,753 152,965  +953.5   +1965.6  +37.5   +11.6   0    0        two steps
    ``svl_ebuf_P32``           ad3df92   48,077  12,958   +1301.6  +1955.2  +53.7   +26.1   0    0        proved
-   ``svl_regs_P32``           f88833e   6,437   2,048    +50.0    +87.8    +58.9   +43.8   0    0        proved
+   ``svl_regs_P32``           5a71f30   6,440   2,047    +263.2   +322.0   +57.6   +43.9   0    0        proved
    ``svl_mon_P32``            f88833e   4,853   1,629    +241.1   +309.7   +12.8   +23.9   0    0        proved
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
    ``svl_demap_P32``          e2ad887   235,561 68,700   +686.2   +1749.4  +41.0   +8.1    0    0        proved
@@ -173,7 +173,7 @@ Results
    ``svl_cd_section_i8``      f75e872   87,010  22,749   +1222.6  +1913.1  +42.3   +16.1   0    0        proved
    ``svl_cd_section_i2``      e2ad887   41,964  12,501   +1597.7  +2079.8  +34.3   +46.7   0    0        proved
    ``svl_cd_bfp_N128``        f75e872   77,224  13,182   +1687.1  +2217.3  +48.4   +36.6   0    0        proved
-   ``svl_cd_coef_N128_C2``    f75e872   65,514  20,186   +1699.2  +2127.6  +66.1   +42.9   0    0        proved
+   ``svl_cd_coef_N128_C2``    5a71f30   64,819  20,140   +255.3   +423.3   +69.2   +46.8   0    0        proved
    ``svl_cd_coef_N128``       e2ad887   91,632  41,426   +1763.2  +2162.8  +76.6   +42.2   0    0        proved
    ``svl_cd_cmul_N32``        f75e872   97,968  25,214   +816.6   +1705.3  +53.7   +18.1   0    0        proved
    ``svl_cd_cmul_N128``       e2ad887   563,299 98,340   +303.4   +1511.1  +56.6   +19.1   0    0        proved
@@ -197,14 +197,15 @@ period of its row. Every block meets the pass criteria.
   ``svl_cd_bfp``, ``svl_cd_coef``, ``svl_eq_grad``, the sections of 128 and
   8 points, the inverse section of 32 and every row of ``e2ad887``. The
   blocks laid out before it met hold without it and were not laid out again.
-- The worst setup paths of ``svl_regs`` and ``svl_mon`` are budgeted port
-  pairs (Synthesis and timing, Unit boundaries): the APB address through
-  ``svl_regs`` to ``tap_addr_o``, due at 750 ps, and a pilot lock through the
-  edge detectors of ``svl_mon`` to ``irq_src_o``, due at 1,000 ps.
-- Only ``svl_regs_P32`` and ``svl_mon_P32`` have been laid out since the last
-  change to ``svl_pkg``. The port pairs changed the constraints of every
-  block whose ports they name, and of those, ``svl_cd_coef_N128`` has not
-  been laid out again.
+- The worst setup paths of ``svl_regs``, ``svl_mon`` and ``svl_cd_coef``
+  are budgeted port pairs (Synthesis and timing, Unit boundaries): the CD
+  unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
+  through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
+  1,000 ps, and the bank-in-use register to its port, due at 625 ps.
+- Only ``svl_regs_P32``, ``svl_mon_P32`` and ``svl_cd_coef_N128_C2`` have
+  been laid out since the last change to ``svl_pkg``. The port pairs changed
+  the constraints of every block whose ports they name, and of those,
+  ``svl_cd_coef_N128`` has not been laid out again.
 
 Equivalence
 -----------

@@ -81,14 +81,14 @@ runs together time the whole path.
    * - ``coef_rdata_o``, ``bank_use_o`` (``svl_cd``), ``tap_rdata_o``
        (``svl_eq``, ``svl_fdeq``)
      - ``coef_rdata_i``, ``cd_bank_use_i``, ``tap_rdata_i`` (``svl_regs``)
-     - 250
+     - 625
      - read register or bank in use into the byte merge, read data and swap
        term of ``svl_regs``
    * - ``coef_addr_o``, ``coef_we_o``, ``coef_wdata_o``, ``tap_addr_o``,
        ``tap_wdata_o`` (``svl_regs``)
      - ``coef_addr_i``, ``coef_we_i``, ``coef_wdata_i`` (``svl_cd``),
        ``tap_addr_i``, ``tap_wdata_i`` (``svl_eq``, ``svl_fdeq``)
-     - 750
+     - 1000
      - APB address or merged word through ``svl_regs`` into the read
        registers and banks
    * - ``irq_src_o`` (``svl_mon``)
@@ -115,9 +115,9 @@ sub-modules boxed, back to a register or a constant within one or two cells
    ==================== ========= ===================== ======================================
    row                  endpoints worst slack, ps       worst path
    ==================== ========= ===================== ======================================
-   ``svl_regs`` P=32    83        +100.7                APB address to ``tap_addr_o``
-   ``svl_regs`` P=32 FD 115       +102.9                APB address to ``coef_addr_o``
-   ``svl_regs`` P=96    83        +100.7                APB address to ``tap_addr_o``
+   ``svl_regs`` P=32    83        +309.2                ``cd_bank_use_i`` to ``coef_we_o``
+   ``svl_regs`` P=32 FD 115       +309.2                ``cd_bank_use_i`` to ``coef_we_o``
+   ``svl_regs`` P=96    83        +306.3                ``cd_bank_use_i`` to ``coef_we_o``
    ``svl_mon`` P=32     5         +290.9                pilot lock to ``irq_src_o``
    ==================== ========= ===================== ======================================
 
@@ -173,17 +173,17 @@ Small build
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
    ``svl_eq``          807081d 2,992,777 343,212   +203   +78    tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
-   ``svl_cpr``         ccb0156 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
+   ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
    ``svl_demap``       e1f9d79 184,327   18,756    +2     +54    leaky noise average
-   ``svl_regs``        ccb0156 4,660     1,191     +100.7 -0.2   APB address to tap address
+   ``svl_regs``        5a71f30 4,659     1,191     +309.2 +220.0 bank in use to coefficient strobe
    ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
-   ``svl_top`` glue    ccb0156 45        15        +2922  +267   reset synchronizer into a unit copy
+   ``svl_top`` glue    5a71f30 45        15        +2922  +267   reset synchronizer into a unit copy
    =================== ======= ========= ========= ====== ====== =========================================
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,022,010 cells, 1,271,411 of them registers, and 74 register file macros
+8,022,009 cells, 1,271,411 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -195,10 +195,9 @@ for 2,750 ps. ``svl_demap`` has 2 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run, so its
 margin is small in either build. The worst path of ``svl_fe`` starts at its
 configuration port, which inside ``svl_top`` leaves a register of
-``svl_regs`` and has more margin. The worst path of ``svl_regs`` is the read
-address, budgeted to 750 ps (Unit boundaries). Its estimate of -0.2 ps adds
-port buffers to a path of wires, and the layout meets it with 50 ps to spare
-(Layout and netlist checks).
+``svl_regs`` and has more margin. The worst path of ``svl_regs`` runs from
+the CD unit's bank in use to the coefficient strobe, a budgeted pair due at
+1,000 ps (Unit boundaries).
 
 Large build
 -----------
@@ -227,15 +226,15 @@ Large build
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
    ``svl_demap``        1     546,664    53,873    105    85,941    +26    +106   leaky noise average
-   ``svl_regs``         1     4,665      1,191     0      766       +101   +4     APB address to tap address
+   ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,066,183 3,253,290 208    3,347,461 +26
+   total                      22,066,180 3,253,290 208    3,347,461 +26
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
-``svl_regs`` and the glue ran on ``ccb0156``, those of ``svl_cpr`` on
+``svl_regs`` and the glue ran on ``5a71f30``, those of ``svl_cpr`` on
 ``689db18``, ``svl_demap`` on ``e1f9d79`` and every other row on
 ``807081d``. The ``svl_cpr`` row predates the change that gives its
 sub-modules the tag pipeline from its registers.
@@ -275,8 +274,8 @@ Misses and gaps
 - ``svl_cpr`` built for the clock misses it by 317 ps at P = 32
   (``make synth-unit UNIT=svl_cpr P=32`` on ``c2efcfa``, 1,040,981 cells),
   on a carry chain of about 50 full adders from the frequency into the
-  block-start phase. Built for 2,750 ps it meets the clock with 152 ps to
-  spare for 0.7% more cells. Two RTL rewrites of the loop at the plain
+  block-start phase. Built for 2,750 ps it meets the clock with 64.9 ps to
+  spare (row above). Two RTL rewrites of the loop at the plain
   target gave -78 to -164 ps for the loop alone.
 - ``svl_cpr`` at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. It is judged by its four rows above.
