@@ -174,7 +174,7 @@ Results
    ``svl_cd_section_i2``      e2ad887   41,964  12,501   +1597.7  +2079.8  +34.3   +46.7   0    0        proved
    ``svl_cd_bfp_N128``        f75e872   77,224  13,182   +1687.1  +2217.3  +48.4   +36.6   0    0        proved
    ``svl_cd_coef_N128_C2``    5a71f30   64,819  20,140   +255.3   +423.3   +69.2   +46.8   0    0        proved
-   ``svl_cd_coef_N128``       e2ad887   91,632  41,426   +1763.2  +2162.8  +76.6   +42.2   0    0        proved
+   ``svl_cd_coef_N128``       5a71f30   91,948  41,422   +211.8   +407.7   +57.7   +36.0   0    0        proved
    ``svl_cd_cmul_N32``        f75e872   97,968  25,214   +816.6   +1705.3  +53.7   +18.1   0    0        proved
    ``svl_cd_cmul_N128``       e2ad887   563,299 98,340   +303.4   +1511.1  +56.6   +19.1   0    0        proved
    ``svl_eq_fir_S4``          807081d   176,024 49,878   +1139.9  +2050.3  +47.9   +23.0   0    0        no answer
@@ -202,10 +202,9 @@ period of its row. Every block meets the pass criteria.
   unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
   through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
   1,000 ps, and the bank-in-use register to its port, due at 625 ps.
-- Only ``svl_regs_P32``, ``svl_mon_P32`` and ``svl_cd_coef_N128_C2`` have
-  been laid out since the last change to ``svl_pkg``. The port pairs changed
-  the constraints of every block whose ports they name, and of those,
-  ``svl_cd_coef_N128`` has not been laid out again.
+- Only ``svl_regs_P32``, ``svl_mon_P32`` and the two rows of
+  ``svl_cd_coef`` have been laid out since the last change to ``svl_pkg``.
+  They are the blocks whose ports the port pairs name.
 
 Equivalence
 -----------
