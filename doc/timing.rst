@@ -177,13 +177,13 @@ Small build
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
    ``svl_demap``       e1f9d79 184,327   18,756    +2     +54    leaky noise average
    ``svl_regs``        5a71f30 4,659     1,191     +309.2 +220.0 bank in use to coefficient strobe
-   ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
+   ``svl_mon``         5b38adc 3,381     1,068     +290.9 +199.6 pilot lock to interrupt source
    ``svl_top`` glue    5a71f30 45        15        +2922  +267   reset synchronizer into a unit copy
    =================== ======= ========= ========= ====== ====== =========================================
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,022,009 cells, 1,271,411 of them registers, and 74 register file macros
+8,022,167 cells, 1,271,458 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -227,17 +227,19 @@ Large build
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
    ``svl_demap``        1     546,664    53,873    105    85,941    +26    +106   leaky noise average
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
-   ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
+   ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
    total                      22,066,180 3,253,290 208    3,347,461 +26
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
-``svl_regs`` and the glue ran on ``5a71f30``, those of ``svl_cpr`` on
-``689db18``, ``svl_demap`` on ``e1f9d79`` and every other row on
-``807081d``. The ``svl_cpr`` row predates the change that gives its
-sub-modules the tag pipeline from its registers.
+``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
+those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``e1f9d79`` and every
+other row on ``807081d``. The ``svl_cpr`` row predates the change that gives
+its sub-modules the tag pipeline from its registers, and the ``svl_cd`` and
+``svl_eq`` rows predate the port pairs, which give their coefficient and
+tap ports tighter budgets.
 
 Every row meets the clock by the report slack. The tightest are
 ``svl_demap`` (+26 ps) and the equalizer's filter lane group (+29 ps). The
