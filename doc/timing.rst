@@ -126,8 +126,9 @@ equalizer builds, each on a net of its own one inverter from its flop, and
 the 19,656 tag pin bits of the carrier recovery sub-modules at P = 32, each
 a constant or at most two cells from a register.
 
-Of the units, the check synthesizes ``svl_regs`` and ``svl_mon`` alone.
-Paths from input to output inside the other units have not been checked.
+The ten other units of the small build without the FD equalizer have a
+row each and pass with no path from an input to an output. ``svl_fdeq`` and
+the units at P = 96 other than ``svl_regs`` are not checked.
 
 A sub-module run alone in the bottom-up build takes ``syn/svl_part.sdc``
 instead, with 250 ps on every port, which covers the 218 ps read time of the
@@ -167,11 +168,11 @@ Small build
    module              source  cells     registers report est.   worst path
    =================== ======= ========= ========= ====== ====== =========================================
    ``svl_fe``          bba268d 531,603   55,293    +36    +13    configuration port into fractional deskew
-   ``svl_cd``          3be2be2 2,234,264 463,075   +46    +20    FFT rotation product
+   ``svl_cd``          0275699 2,483,442 463,059   +37.1  +53.7  IFFT rotation product
    ``svl_interp``      3be2be2 419,371   64,923    +94    +391   Farrow Horner step
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
-   ``svl_eq``          807081d 2,992,777 343,212   +203   +78    tap register into a filter product
+   ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
@@ -183,12 +184,16 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,022,167 cells, 1,271,458 of them registers, and 74 register file macros
+8,298,814 cells, 1,274,050 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
+The ``svl_cd`` and ``svl_eq`` rows come from ``make boundary-svl_cd_P32``
+and ``make boundary-svl_eq_P32``, which run the same synthesis under the
+port pairs.
+
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
-which tripled its cells. The other rows and the sums above predate it.
+which tripled its cells. The rows of earlier commits predate it.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
 for 2,750 ps. ``svl_demap`` has 2 ps to spare on its leaky noise average,
