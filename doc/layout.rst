@@ -70,7 +70,8 @@ Constraints
 - One clock of 3125 ps on ``clk_i``.
 - Every input but the clock has an input delay of 625 ps maximum and 100 ps
   minimum, and every output an output delay of 625 ps maximum and 50 ps
-  minimum.
+  minimum, except the maximum delays of the port pairs that share the period
+  across a unit boundary (Synthesis and timing, Unit boundaries).
 - ``rst_ni`` is timed like the other inputs, so recovery and removal are
   checked on every asynchronous reset pin once the reset tree is built. In
   synthesis (``syn/svl.sdc``) the reset is a false path, because it is not
@@ -152,8 +153,8 @@ Results
    ``svl_cpr_loop_P32``       e2ad887   45,307  12,595   +270.3   +1733.9  +52.2   +27.7   0    0        proved
    ``svl_interp_P32``         d76219f   511,753 152,965  +953.5   +1965.6  +37.5   +11.6   0    0        two steps
    ``svl_ebuf_P32``           ad3df92   48,077  12,958   +1301.6  +1955.2  +53.7   +26.1   0    0        proved
-   ``svl_regs_P32``           9d87f97   5,820   1,870    +1163.1  +1529.6  +55.1   +41.4   0    0        proved
-   ``svl_mon_P32``            9d87f97   4,812   1,615    +1774.1  +1827.8  +31.2   +24.7   0    0        proved
+   ``svl_regs_P32``           5a71f30   6,440   2,047    +263.2   +322.0   +57.6   +43.9   0    0        proved
+   ``svl_mon_P32``            f88833e   4,853   1,629    +241.1   +309.7   +12.8   +23.9   0    0        proved
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
    ``svl_demap_P32``          77a7602   245,824 70,367   +725.0   +1750.3  +49.9   +4.6    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
@@ -172,8 +173,8 @@ Results
    ``svl_cd_section_i8``      f75e872   87,010  22,749   +1222.6  +1913.1  +42.3   +16.1   0    0        proved
    ``svl_cd_section_i2``      e2ad887   41,964  12,501   +1597.7  +2079.8  +34.3   +46.7   0    0        proved
    ``svl_cd_bfp_N128``        f75e872   77,224  13,182   +1687.1  +2217.3  +48.4   +36.6   0    0        proved
-   ``svl_cd_coef_N128_C2``    f75e872   65,514  20,186   +1699.2  +2127.6  +66.1   +42.9   0    0        proved
-   ``svl_cd_coef_N128``       e2ad887   91,632  41,426   +1763.2  +2162.8  +76.6   +42.2   0    0        proved
+   ``svl_cd_coef_N128_C2``    5a71f30   64,819  20,140   +255.3   +423.3   +69.2   +46.8   0    0        proved
+   ``svl_cd_coef_N128``       5a71f30   91,948  41,422   +211.8   +407.7   +57.7   +36.0   0    0        proved
    ``svl_cd_cmul_N32``        f75e872   97,968  25,214   +816.6   +1705.3  +53.7   +18.1   0    0        proved
    ``svl_cd_cmul_N128``       e2ad887   563,299 98,340   +303.4   +1511.1  +56.6   +19.1   0    0        proved
    ``svl_eq_fir_S4``          807081d   176,024 49,878   +1139.9  +2050.3  +47.9   +23.0   0    0        no answer
@@ -196,11 +197,14 @@ period of its row. Every block meets the pass criteria.
   ``svl_cd_bfp``, ``svl_cd_coef``, ``svl_eq_grad``, the sections of 128 and
   8 points, the inverse section of 32 and every row of ``e2ad887``. The
   blocks laid out before it met hold without it and were not laid out again.
-- The RTL of ``svl_regs`` and ``svl_mon`` has changed since their layout
-  (the ``CPR_REOPEN`` register, reset values and the monitor's pilot-loss
-  arming), and they were not laid out again.
-- Only ``svl_demap_P32`` has been laid out since the last change to
-  ``svl_pkg``.
+- The worst setup paths of ``svl_regs``, ``svl_mon`` and ``svl_cd_coef``
+  are budgeted port pairs (Synthesis and timing, Unit boundaries): the CD
+  unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
+  through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
+  1,000 ps, and the bank-in-use register to its port, due at 625 ps.
+- Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``
+  and ``svl_demap_P32`` have been laid out since the last change to
+  ``svl_pkg``. The first four are the blocks whose ports the port pairs name.
 
 Equivalence
 -----------

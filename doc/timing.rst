@@ -49,9 +49,86 @@ Constraints
   because the reset network is not buffered before placement. Layout times
   recovery and removal once the reset tree is built.
 
-A unit synthesized alone sees the full 625 ps at its inputs, although most of
-its inputs leave a register of the neighbouring unit, so paths from its input
-ports are pessimistic.
+Unit boundaries
+---------------
+
+The 625 ps budgets add up only where one side of a unit boundary is a
+register, because the driving unit may use the period up to 625 ps before
+its end and the receiving unit takes the value as arriving 625 ps after the
+edge. So we keep logic on one side only wherever the protocol allows it.
+
+- The register block decides its write strobes, write data and snapshot
+  pulses in the APB setup phase and registers them at its end, so they reach
+  the coefficient banks, the equalizer taps and the monitor from registers.
+- The top gives every unit a second synchronizer flop of its own, so the
+  glue's part of each reset net is one flop and one inverter on one unit pin.
+- The sub-modules of the carrier recovery take the tag pipeline from its
+  registers. Stage 0, which the unit forms from its inputs, reaches them as a
+  constant, because none of them reads it.
+
+A few paths pass logic on both sides of a boundary by design. For these the
+driver's output delay and the receiver's input delay add up to the period,
+by port name, in ``syn/svl.sdc`` and ``syn/pnr/svl_pnr.sdc``, so the two unit
+runs together time the whole path.
+
+.. list-table:: Budgeted port pairs
+   :header-rows: 1
+
+   * - driver
+     - receiver
+     - due, ps
+     - path
+   * - ``coef_rdata_o``, ``bank_use_o`` (``svl_cd``), ``tap_rdata_o``
+       (``svl_eq``, ``svl_fdeq``)
+     - ``coef_rdata_i``, ``cd_bank_use_i``, ``tap_rdata_i`` (``svl_regs``)
+     - 625
+     - read register or bank in use into the byte merge, read data and swap
+       term of ``svl_regs``
+   * - ``coef_addr_o``, ``coef_we_o``, ``coef_wdata_o``, ``tap_addr_o``,
+       ``tap_wdata_o`` (``svl_regs``)
+     - ``coef_addr_i``, ``coef_we_i``, ``coef_wdata_i`` (``svl_cd``),
+       ``tap_addr_i``, ``tap_wdata_i`` (``svl_eq``, ``svl_fdeq``)
+     - 1000
+     - APB address or merged word through ``svl_regs`` into the read
+       registers and banks
+   * - ``irq_src_o`` (``svl_mon``)
+     - ``irq_src_i`` (``svl_regs``)
+     - 1000
+     - unit status through the edge detectors into the interrupt status
+       register
+
+``svl_cd_coef``, which is laid out alone, names the same ports ``rdata_o``,
+``bank_use_o``, ``addr_i``, ``we_i`` and ``wdata_i``. Every other input of a
+unit is due at 625 ps, and every other output has an output delay of
+625 ps.
+
+``make boundary-check`` synthesizes each unit of ``syn/boundary.tsv`` and
+fails if a path from a data input reaches an output that the row does not
+name, if a budgeted output is not due at its pair's time or if such a path
+has negative slack. It also follows the reset pins of every unit in the glue
+netlist, and the tag pins of the carrier recovery sub-modules with those
+sub-modules boxed, back to a register or a constant within one or two cells
+(``syn/boundary_boxes.tsv``).
+
+.. table:: ``make boundary-check``
+
+   ==================== ========= ===================== ======================================
+   row                  endpoints worst slack, ps       worst path
+   ==================== ========= ===================== ======================================
+   ``svl_regs`` P=32    83        +309.2                ``cd_bank_use_i`` to ``coef_we_o``
+   ``svl_regs`` P=32 FD 115       +309.2                ``cd_bank_use_i`` to ``coef_we_o``
+   ``svl_regs`` P=96    83        +306.3                ``cd_bank_use_i`` to ``coef_we_o``
+   ``svl_mon`` P=32     5         +290.9                pilot lock to ``irq_src_o``
+   ==================== ========= ===================== ======================================
+
+The boxed rows pass: the 12 reset pins of the glue at P = 32 in both
+equalizer builds, each on a net of its own one inverter from its flop, and
+the 19,656 tag pin bits of the carrier recovery sub-modules at P = 32, each
+a constant or at most two cells from a register.
+
+The ten other units of the small build without the FD equalizer have a
+row each and pass with no path from an input to an output. ``svl_fdeq`` and
+the units at P = 96 other than ``svl_regs`` are not checked.
 
 A sub-module run alone in the bottom-up build takes ``syn/svl_part.sdc``
 instead, with 250 ps on every port, which covers the 218 ps read time of the
@@ -97,37 +174,42 @@ Small build
    module              source  cells     registers report est.   worst path
    =================== ======= ========= ========= ====== ====== =========================================
    ``svl_fe``          bba268d 531,603   55,293    +36    +13    configuration port into fractional deskew
-   ``svl_cd``          3be2be2 2,234,264 463,075   +46    +20    FFT rotation product
+   ``svl_cd``          0275699 2,483,442 463,059   +37.1  +53.7  IFFT rotation product
    ``svl_interp``      3be2be2 419,371   64,923    +94    +391   Farrow Horner step
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
-   ``svl_eq``          807081d 2,992,777 343,212   +203   +78    tap register into a filter product
+   ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
-   ``svl_cpr``         fb1c673 1,048,442 230,096   +152   +1     integral step into the block-start phase
+   ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
    ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
-   ``svl_regs``        3be2be2 3,711     962       +705   +619   APB address to read data
-   ``svl_mon``         3be2be2 3,223     1,021     +1721  +1715  SNR output
-   ``svl_top`` glue    3be2be2 6,801     1,986     +1093  +295   APB address to read data
+   ``svl_regs``        5a71f30 4,659     1,191     +309.2 +220.0 bank in use to coefficient strobe
+   ``svl_mon``         5b38adc 3,381     1,068     +290.9 +199.6 pilot lock to interrupt source
+   ``svl_top`` glue    5a71f30 45        15        +2922  +267   reset synchronizer into a unit copy
    =================== ======= ========= ========= ====== ====== =========================================
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,045,023 cells, 1,274,632 of them registers, and 74 register file macros
+8,303,689 cells, 1,275,567 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
+The ``svl_cd`` and ``svl_eq`` rows come from ``make boundary-svl_cd_P32``
+and ``make boundary-svl_eq_P32``, which run the same synthesis under the
+port pairs.
+
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
-which tripled its cells. The sums above count ``svl_tloop`` as it was before,
-and every other row but ``svl_demap`` predates it.
+which tripled its cells. The rows of earlier commits predate it.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
 for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run (41 ps
 on ``7ed4991``), so its margin is small in either build. The next end of the
-same average has 97 ps. The worst paths of ``svl_fe`` and the glue
-start at input ports, which inside ``svl_top`` leave registers and have more
-margin.
+same average has 97 ps. The worst path of ``svl_fe`` starts at its
+configuration port, which inside ``svl_top`` leaves a register of
+``svl_regs`` and has more margin. The worst path of ``svl_regs`` runs from
+the CD unit's bank in use to the coefficient strobe, a budgeted pair due at
+1,000 ps (Unit boundaries).
 
 Large build
 -----------
@@ -156,17 +238,21 @@ Large build
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
    ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
    ``svl_demap``        1     560,869    58,702    105    88,170    +75.3  +14    low-bit carry into the signal mean
-   ``svl_regs``         1     4,355      1,150     0      730       +779   +696   APB address to read data
-   ``svl_mon``          1     3,381      1,068     0      595       +1752  +1623  SNR output
-   glue                 1     23         3         0      2         +2984  +1     reset synchronizer
-   total                      22,080,056 3,258,066 208    3,349,649 +29
+   ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
+   ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
+   glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
+   total                      22,080,385 3,258,119 208    3,349,690 +29
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
-``svl_cpr``, ``svl_regs`` and the glue ran on ``689db18``, ``svl_demap`` on
-``77a7602`` (``make synth-unit UNIT=svl_demap P=96``, the same run as its
-row) and every other row on ``807081d``.
+``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
+those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
+(``make synth-unit UNIT=svl_demap P=96``, the same run as its row) and every
+other row on ``807081d``. The ``svl_cpr`` row predates the change that gives
+its sub-modules the tag pipeline from its registers, and the ``svl_cd`` and
+``svl_eq`` rows predate the port pairs, which give their coefficient and
+tap ports tighter budgets.
 
 Every row meets the clock by the report slack. The tightest is the
 equalizer's filter lane group (+29 ps). ``svl_demap`` missed by 70.6 ps on
@@ -216,8 +302,8 @@ Misses and gaps
 - ``svl_cpr`` built for the clock misses it by 317 ps at P = 32
   (``make synth-unit UNIT=svl_cpr P=32`` on ``c2efcfa``, 1,040,981 cells),
   on a carry chain of about 50 full adders from the frequency into the
-  block-start phase. Built for 2,750 ps it meets the clock with 152 ps to
-  spare for 0.7% more cells. Two RTL rewrites of the loop at the plain
+  block-start phase. Built for 2,750 ps it meets the clock with 64.9 ps to
+  spare (row above). Two RTL rewrites of the loop at the plain
   target gave -78 to -164 ps for the loop alone.
 - ``svl_cpr`` at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. It is judged by its four rows above.
