@@ -285,15 +285,23 @@ Synthesis and layout
 --------------------
 
 - svl_cpr at P = 32 meets the clock only when synthesis aims at 2,750 ps
-  (+152 ps at 3,125 ps, ``make synth-unit UNIT=svl_cpr P=32
+  (+64.9 ps report slack, ``make synth-unit UNIT=svl_cpr P=32
   SYNTH_PERIOD=2750``). Aimed at the clock itself it misses by 317 ps on a
   carry chain of about 50 full adders from the frequency into the phase
   register. ``make synth`` builds both builds' svl_cpr rows for 2,750 ps.
+- ``make boundary-check`` covers every unit of the small build and
+  ``svl_regs`` at P = 96, not ``svl_fdeq`` nor the other units at P = 96. It
+  finds a path that crosses a unit from an input port to an output port, and
+  a reset or tag pin not driven from a register. It does not find an output
+  that leaves a register through deep logic into a receiver whose input also
+  passes logic before its first register, where the 625 ps budgets of both
+  runs still do not add up. No such boundary is known, but none was
+  searched for.
 - svl_cpr at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. Its parts meet the clock at 2,750 ps (``make synth
   P=96``).
 - The whole design has not been synthesized as one run. At P = 96 the
-  bottom-up build meets the clock on every row, with 22,065,851 cells and 208
+  bottom-up build meets the clock on every row, with 22,080,385 cells and 208
   macros (``make synth P=96``). Sixteen of its rows were synthesized before
   the last change to ``svl_pkg``, which only the carrier recovery reads, and
   were not run again. The svl_tloop row predates the acquisition time-out,

@@ -78,7 +78,8 @@ The determinant form and the FD builds add `timing-sweep` and `ber-sweep`
 with `DGD=` and `FORM=det`, `fd-steps`, `sim-fdeq_converge`,
 `sim-top_fd_long`, `sim-tloop_det96`, `sim-tloop_scurve96` and
 `sim-timing_dgd_trace`.
-Sign-off: `synth`, `synth-unit`, `synth-part` and `pnr`.
+Sign-off: `synth`, `synth-unit`, `synth-part`, `boundary-check` (paths that
+cross a unit boundary) and `pnr`.
 
 CI runs reduced versions of the timing, DPLL and BER measurements, which fail
 on a missed target. The tools behind each step, and their versions, are
@@ -107,12 +108,14 @@ checks](doc/layout.rst) the sign-off runs.
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
 | FD filter path SQNR against numpy.fft overlap-save, random 65-tap 2x2 filter, RMS 128 / 32, small / large | 61.6 / 50.0 dB, 61.5 / 50.2 dB | 35 dB | `sim-fdeq_filt`, `sim-fdeq_filt96` |
 | FD equalizer against its model, with idles, reset, relock, U and mode commits, tap access | bit-exact, loop delay 167 steps | | `sim-fdeq`, `sim-fdeq96` |
+| FD equalizer settings over commit epochs shorter than U blocks, unit and top | bit-exact with the model, `SNAP_EQ` update counts as the marking rule gives | | `sim-fdeq_epoch`, `sim-top_fd_epoch` |
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 96.9% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
-| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +2 ps (`svl_demap`), `svl_cpr` +152 ps only when built for 2,750 ps (-317 ps built for the clock) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
-| synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +26 ps, 22,065,851 cells and 208 macros | no negative slack | `synth P=96` |
+| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps only when built for 2,750 ps (-317 ps built for the clock on an earlier commit) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
+| synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps, worst +29 ps, 22,080,385 cells and 208 macros | no negative slack | `synth P=96` |
 | layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
+| paths across unit boundaries, small build and `svl_regs` at P = 96 | none but the budgeted port pairs, which meet; every unit reset pin and carrier-recovery tag pin from a register | none unbudgeted | `boundary-check` |
 | routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every routed netlist | `pnr`, `pnr-equiv-steps` |
 | synthesized netlist from X leaves reset with every control output known | every unit that drives a control output or status of the top, whole or by the sub-modules that drive it. The whole design not run (missed) | whole design | `netlist-reset`, `pnr-gate-reset` |
 | synthesized netlist passes a top-level test | not run (130 to 145 GB). One unit test passes on each netlist of seven units (missed) | one test | `sim-timing_gate`, `sim-fe_gate`, `sim-foe_gate`, `sim-demap_gate`, `sim-pilot_gate` |
