@@ -60,10 +60,9 @@ packages of `dv/requirements.txt` first. A single test runs as `make sim-NAME`
 or, on Verilator, `make sim-verilator-NAME`, and `make test-verilator` runs
 every test on Verilator. A test listed in `dv/known_failures.txt` fails CI
 unless it fails with the message its entry gives. `.ci/run` from a clean
-clone, with an empty environment but PATH, on 8 cores, took 34:45 with 406
-test results passed and 7 known failures, and its processes used 14,407 s of
-CPU time (commit `34cadf2`; its only failure, the M31 proof, is mended in
-`b94c559`).
+clone, with an empty environment but PATH, on 8 cores, passed in 27:07 with
+409 test results passed and 8 known failures, and its processes used 11,412 s
+of CPU time (commit `d1e946f`).
 
 Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `cpr-jitter`, `cpr-aid`, `cpr-reach`, `cpr-gate`, `cpr-step`, `cpr-gate-qam`,
@@ -109,7 +108,7 @@ checks](doc/layout.rst) the sign-off runs.
 | FD filter path SQNR against numpy.fft overlap-save, random 65-tap 2x2 filter, RMS 128 / 32, small / large | 61.6 / 50.0 dB, 61.5 / 50.2 dB | 35 dB | `sim-fdeq_filt`, `sim-fdeq_filt96` |
 | FD equalizer against its model, with idles, reset, relock, U and mode commits, tap access | bit-exact, loop delay 167 steps | | `sim-fdeq`, `sim-fdeq96` |
 | FD equalizer settings over commit epochs shorter than U blocks, unit and top | bit-exact with the model, `SNAP_EQ` update counts as the marking rule gives | | `sim-fdeq_epoch`, `sim-top_fd_epoch` |
-| line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 96.9% of branch arms, every cover point hit | 90% | `coverage-report` |
+| line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.0% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
 | synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps only when built for 2,750 ps (-317 ps built for the clock on an earlier commit) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
