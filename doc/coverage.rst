@@ -101,9 +101,10 @@ Assertions add no line or branch points, so no exclusion is needed for them.
 Results
 -------
 
-In the CI run of the release tree (``make ci``), ``make coverage-report`` gave
-98.9% of lines and 97.8% of branch arms over the runs of ``COV_TESTS``, both
-above the 90% target, and every bin of every cover point of the test plan was
+In the CI run of ``d1e946f`` (``make ci``), ``make coverage-report`` gave
+98.9% of lines and 97.0% of branch arms over the runs of ``COV_TESTS``
+(97.8% of branch arms on the release tree, before the FD equalizer joined the
+set), both above the 90% target, and every bin of every cover point of the test plan was
 hit. The tests that fail today ran in the coverage build as well, and their
 data is included.
 
