@@ -221,15 +221,15 @@ class TopEnv:
         return values
 
 
-def epoch_bit(struct):
-    """Bit position of the epoch field in a packed sideband struct of svl_pkg."""
+def field_bit(struct, field):
+    """Bit position of a field in a packed struct of svl_pkg."""
     layout = pkg_structs()[struct]
     shift = sum(width for _, width in layout)
     for name, width in layout:
         shift -= width
-        if name == "epoch":
+        if name == field:
             return shift
-    raise KeyError(f"{struct} has no epoch")
+    raise KeyError(f"{struct} has no {field}")
 
 
 # Unit boundaries in chain order: (name, top-level signal, sideband struct, budget in cycles)
@@ -260,7 +260,7 @@ class EpochProbe:
         dut = self.env.dut
         taps = [("in", dut.epoch, 0)]
         for name, signal, struct, _ in BOUNDARIES:
-            taps.append((name, getattr(dut, signal), epoch_bit(struct)))
+            taps.append((name, getattr(dut, signal), field_bit(struct, "epoch")))
         last = {}
         while True:
             await RisingEdge(dut.clk_i)

@@ -4,9 +4,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from chan import channel
 from model import fdeq_adapt as fa
 from tb import regs
-from tb.bus import pkg_structs
 from tb.scenario import channel_config, top_p
-from tb.top_env import TopEnv
+from tb.top_env import TopEnv, field_bit
 from test_top_fd import fd_settings
 
 CYCLES = 3200  # channel stream, ADC clocks
@@ -17,16 +16,6 @@ WINDOW_A = 600  # counted after the second commit, holds every flip that the fro
 DRAIN_B = 300  # after the FREEZE commit, longer than the flips in flight take
 WINDOW_B = 800  # more than three U = 256 intervals
 MARGIN = 30  # steps kept between the short epoch and the marks around it
-
-
-def field_shift(struct, field):
-    layout = pkg_structs()[struct]
-    shift = sum(width for _, width in layout)
-    for name, width in layout:
-        shift -= width
-        if name == field:
-            return shift
-    raise KeyError(field)
 
 
 class InputProbe:
@@ -40,7 +29,7 @@ class InputProbe:
 
     async def _run(self):
         dut = self.env.dut
-        valid_bit, epoch_bit = field_shift("side_t", "valid"), field_shift("side_t", "epoch")
+        valid_bit, epoch_bit = field_bit("side_t", "valid"), field_bit("side_t", "epoch")
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
