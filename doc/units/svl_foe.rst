@@ -119,17 +119,24 @@ A window with ``S = 0`` in both components is flagged as empty.
 Smoothing
 ---------
 
-The smoothed estimate ``est`` holds 4*dw with 16 fraction bits in 34 bits
-(18 integer bits) and wraps modulo 2^34. ``dw_est = rnd(est, 18) mod 2^16``.
+The smoothed estimate ``est`` holds 4*dw with 16 fraction bits in 32 bits,
+which is one turn of the fourth-power angle, read as signed. Every result is
+taken modulo 2^32 into [-2^31, 2^31), so ``est`` always lies within +/-pi.
+``dw_est = rnd(est, 18)`` is formed without overflow and lies in
+[-2^13, 2^13], the estimator's range of +/-1/(8T), and is sign-extended to
+16 bits.
 
 - The acquisition window loads ``est = a << 16`` (zero if it is empty).
 - Every later window updates
-  ``est += rnd(wrap32((a << 16) - est), avg_shift)`` modulo 2^34, where
-  ``wrap32`` takes the difference modulo 2^32 as a signed value and
+  ``est = wrap32(est + rnd(wrap32((a << 16) - est), avg_shift))``, where
+  ``wrap32`` takes a value modulo 2^32 as a signed value and
   ``rnd(v, 0) = v``. An empty window leaves ``est`` unchanged.
 
-``est`` is never re-wrapped to [-pi, pi), so window angles that wrap near
-+/-pi move it across the boundary instead of pulling it back through zero.
+An estimate beyond +/-1/(8T) is the quarter-turn alias of an offset within
+the range. The alias leaves a quarter turn per symbol after the derotation,
+which the fourth power, the DPLL and pilots spaced by a multiple of 4 cannot
+see, so ``est`` is held within one turn. Near the ends of the range the
+window angles wrap across +/-pi, and ``est`` follows them across and back.
 
 Estimator states
 ----------------

@@ -6,7 +6,7 @@ quadrant of the constellation from the pilot sequence, and marks the pilot
 symbols for the demapper. It also tells which PRBS tributary each output
 carries and exchanges X and Y when the equalizer has converged with the two
 tributaries swapped. After lock it follows quadrant slips from pilot to
-pilot, realigns X and Y by up to two symbols when their pilot grids differ, and
+pilot, realigns X and Y by up to seven symbols when their pilot grids differ, and
 can undo a differential encoding. The data are delayed by a fixed
 ``lat_pilot(P)`` cycles whatever the pilot spacing is, and none of these
 functions changes that delay.
@@ -338,9 +338,9 @@ LOCK, let ``d = (off_Y - off_X) mod S``.
 
 - With ``d = 0`` the swap bit is set to 0 if ``w_Y = A(w_X)`` and to 1 if
   ``w_X = A(w_Y)``.
-- With d in {1, 2, S - 2, S - 1} the last pilots processed in the two
-  polarizations can be one pilot apart, because a block boundary may fall
-  between them. The swap bit is set to 0 if ``w_Y`` equals ``A(w_X)`` or
+- With d in 1 to R or S - R to S - 1 (R is the reach of the X/Y
+  realignment) the last pilots processed in the two polarizations can be one
+  pilot apart, because a block boundary may fall between them. The swap bit is set to 0 if ``w_Y`` equals ``A(w_X)`` or
   ``N(A(w_X))`` or if ``N(w_Y) = A(w_X)``, and to 1 if ``w_X`` equals
   ``A(w_Y)`` or ``N(A(w_Y))`` or if ``N(w_X) = A(w_Y)``.
 
@@ -351,36 +351,36 @@ block b applies to the output of block b.
 X/Y realignment
 ---------------
 
-The equalizer can deliver X and Y up to two symbols apart, and then the two
-pilot grids differ by d. The unit delays the earlier input by d symbols so
-that pilots of the same time leave on the same lane. There is a shift per
-input polarization, ``sh_X`` and ``sh_Y`` (0 to 2). After the state machines
-of block b, when both polarizations are in LOCK:
+The Y filters of the equalizer start as the conjugate-reversed X filters,
+which mirrors them about the centre tap. An X filter whose energy sits c taps
+away from the centre tap therefore gives a Y filter c taps away on the other
+side, and the two outputs leave c symbols apart. The centroid feedback of
+the timing loop moves the sampling phase by at most half a symbol, so
+nothing holds c near zero. A 15-tap filter can settle with c anywhere from -7
+to 7, and the reach of the realignment is R = 7 symbols.
 
-- with d in {1, 2}: ``sh_X = d`` and ``sh_Y = 0``,
-- with d in {S - 2, S - 1}: ``sh_Y = S - d`` and ``sh_X = 0``,
+The two pilot grids then differ by d. The unit delays the earlier input by d
+symbols so that pilots of the same time leave on the same lane. There is a
+shift per input polarization, ``sh_X`` and ``sh_Y`` (0 to R). After the state
+machines of block b, when both polarizations are in LOCK:
+
+- with d in 1 to R: ``sh_X = d`` and ``sh_Y = 0``,
+- with d in S - R to S - 1: ``sh_Y = S - d`` and ``sh_X = 0``,
 - otherwise both are 0.
 
-When not both are in LOCK the shifts keep their values. They are 0 after
-reset and restart. The shifts after block b apply to the output of block b.
-When a shift changes, that input repeats or drops as many symbols once.
+The two ranges never meet, because 2R < 32 and S is at least 32. R symbols
+hold at most one block boundary, which the swap test allows for. When not
+both are in LOCK the shifts keep their values. They are 0 after reset and
+restart. The shifts after block b apply to the output of block b. When a
+shift changes, that input repeats or drops as many symbols once.
 
 Realignment in the frequency-domain builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the parameter ``EQ_FD`` set, the equalizer can deliver X and Y as far
-apart as the DGD plus one symbol, up to 12 symbols. The rules above then hold
-with a reach of R = 12 symbols in place of 2:
-
-- with d in {1, ..., 12}: ``sh_X = d`` and ``sh_Y = 0``,
-- with d in {S - 12, ..., S - 1}: ``sh_Y = S - d`` and ``sh_X = 0``,
-- otherwise both are 0.
-
-The two ranges never meet, because 12 < S/2 for every S from 32 up. The swap
-test of the previous section takes the one-pilot tolerance for every d in
-these ranges, since 12 symbols hold at most one block boundary. A shifted
-lane ``A_p[k]`` with k < ``sh_p`` then reaches up to 12 lanes back into
-``T_p``.
+With the parameter ``EQ_FD`` set, the 65-tap filters can leave X and Y up to
+32 symbols apart. The pilot grids tell a distance only below S/2, so the
+reach is R = 15, the largest with 2R < 32. The rules above hold with this R.
+Outputs more than 15 symbols apart are not realigned.
 
 The wider shift takes one more register. The shifted lanes ``A_p`` and the
 record of the block are registered once more before the output register,
@@ -532,5 +532,5 @@ are allowed only from a slip up to its first pilot, or one per slip with
 differential encoding. Random data without pilots and a single repeated
 symbol must give no flag and no lock, and a restart on an idle cycle with the
 spacing below its minimum must give no flag in the next block. With Y delayed
-by one or two symbols either way, the pilots of both outputs must leave on
-the same lanes.
+by one to seven symbols either way, the pilots of both outputs must leave
+on the same lanes.
