@@ -390,9 +390,9 @@ module svl_foe_est
   end
 
   // SMOOTHING
-  // est holds 4*dw and is never re-wrapped to one turn, so a wrapped window angle
-  // moves it across +/-pi instead of back through zero.
-  localparam int DIFF_W = PHASE_W + EST_FRAC;
+  // est holds 4*dw in one turn and wraps with every add. A wider est can drift
+  // past +/-pi, and dw then takes the quarter-turn alias of the offset.
+  localparam int DIFF_W = EST_W;
 
   logic signed [EST_W-1:0] est_q;
   logic signed [DIFF_W-1:0] diff_q;  // angle_q less est_q, modulo one turn
@@ -454,7 +454,7 @@ module svl_foe_est
         est_q <= EST_W'($signed({angle_q, EST_FRAC'(0)}));
       else if (angle_flag_q.valid && angle_flag_q.load) est_q <= '0;
       diff_q <= diff_step;
-      dw_q   <= est_q[EST_W-1-:PHASE_W] + PHASE_W'(est_q[EST_FRAC+1]);
+      dw_q   <= PHASE_W'($signed(est_q[EST_W-1:EST_FRAC+2])) + PHASE_W'(est_q[EST_FRAC+1]);
     end
   end
 

@@ -17,7 +17,7 @@ package svl_foe_pkg;
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_PER_STAGE = 1;  // two iterations of 26 bits miss the clock
   localparam int EST_FRAC = 16;
-  localparam int EST_W = PHASE_W + 2 + EST_FRAC;  // 4*dw with fraction bits
+  localparam int EST_W = PHASE_W + EST_FRAC;  // 4*dw with fraction bits, one turn
   localparam int WIN_CNT_W = 18;
   localparam int TRIG_W = 14;  // 4096 is 1.0
   localparam int TRIG_FRAC = 12;
