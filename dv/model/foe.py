@@ -99,10 +99,10 @@ class FoeModel:
         while self.pending and self.pending[0][0] <= index:
             _, kind, angle, shift, _ = self.pending.pop(0)
             if kind == "load":
-                self.est = (angle << 16) % (1 << 34)
+                self.est = wrap_signed(angle << 16, 32)
             elif kind == "update":
                 diff = wrap_signed((angle << 16) - self.est, 32)
-                self.est = (self.est + int(rnd(diff, shift))) % (1 << 34)
+                self.est = wrap_signed(self.est + int(rnd(diff, shift)), 32)
             elif kind == "clear":
                 self.est = 0
             self.dw_est_value = int(rnd(self.est, 18)) % (1 << 16)
