@@ -2,6 +2,7 @@ import cocotb
 import numpy as np
 
 from model import chain, foe
+from model.fixed import rnd
 from tb.bus import (pack_cplx, pack_struct, pkg_structs, run_cycles, start_clock_reset, unpack_cplx,
                     unpack_struct)
 
@@ -31,12 +32,12 @@ class Stream:
         self.cfg = [None] * cycles
         self.offset = np.zeros(cycles)
 
-    def fill(self, start, stop, offset, snr_db=12.0, jitter=0.0):
+    def fill(self, start, stop, offset, snr_db=12.0, jitter=0.0, jitter_freq=1e-4):
         """Symbols for the valid cycles in [start, stop) at a carrier offset in cycles per symbol."""
         slots = np.flatnonzero(self.valid[start:stop]) + start
         count = len(slots) * self.p
         sym, _, _ = chain.tx_stream(self.rng, count)
-        phase = chain.carrier(count, self.rng, offset=offset, jitter_amp=jitter, jitter_freq=1e-4,
+        phase = chain.carrier(count, self.rng, offset=offset, jitter_amp=jitter, jitter_freq=jitter_freq,
                               phase0=self.rng.uniform(-np.pi, np.pi))
         re, im = chain.to_fixed(chain.awgn(sym * np.exp(1j * phase), self.rng, snr_db))
         self.x[0, slots] = re[0].reshape(-1, self.p)
@@ -68,8 +69,8 @@ class Stream:
             })
         return out
 
-    def expected(self):
-        model = foe.FoeModel(self.p)
+    def expected(self, model_class=foe.FoeModel):
+        model = model_class(self.p)
         out = {}
         for t in range(self.cycles):
             result = model.cycle(bool(self.valid[t]), int(self.epoch[t]), bool(self.usable[t]),
@@ -111,6 +112,23 @@ def compare(dut, stream, records):
 
 def signed16(v):
     return v - (1 << 16) if v >= 1 << 15 else v
+
+
+class UnwrappedFoeModel(foe.FoeModel):
+    """The estimate in 34 bits, never brought back into one turn, so dw can leave +/-1/(8T)."""
+
+    def _apply_events(self, index):
+        self.pending.sort(key=lambda ev: ev[0])
+        while self.pending and self.pending[0][0] <= index:
+            _, kind, angle, shift, _ = self.pending.pop(0)
+            if kind == "load":
+                self.est = (angle << 16) % (1 << 34)
+            elif kind == "update":
+                diff = foe.wrap_signed((angle << 16) - self.est, 32)
+                self.est = (self.est + int(rnd(diff, shift))) % (1 << 34)
+            elif kind == "clear":
+                self.est = 0
+            self.dw_est_value = int(rnd(self.est, 18)) % (1 << 16)
 
 
 # TESTS
@@ -218,3 +236,39 @@ async def test_reset_mid_traffic(dut):
     records = await run_stream(dut, second)
     expected = compare(dut, second, records)
     dut._log.info("%d valid blocks after a reset in mid-traffic matched the model", len(expected))
+
+
+@cocotb.test()
+async def test_wrap(dut):
+    """Offsets swinging across +/-1/(8T): the window angles cross +/-pi and the estimate follows them across
+    and back within one turn."""
+    p = build_p(dut)
+    rng = np.random.default_rng(57)
+    span = 400 if p == 32 else 160
+    offsets = (0.1245, -0.1245)
+    stream = Stream(rng, p, span * len(offsets))
+    stream.set_cfg(0, commit=False, en=1, win_log2=2, avg_shift=2, dw_manual=0)
+    for index, offset in enumerate(offsets):
+
+        # three swings of +/-0.002/T per segment
+        stream.fill(index * span, (index + 1) * span, offset, snr_db=12.0, jitter=0.002,
+                    jitter_freq=3 / (span * p))
+        if index:
+            stream.restart[index * span] = 1
+
+    # stimulus check on the model alone
+    expected = stream.expected()
+    unwrapped = stream.expected(UnwrappedFoeModel)
+    for index, offset in enumerate(offsets):
+        blocks = [t for t in expected if index * span <= t < (index + 1) * span]
+        steps = [signed16(expected[t][3]) for t in blocks]
+        assert all(-(1 << 13) <= dw <= 1 << 13 for dw in steps), \
+            f"model dw outside +/-2^13 at {offset:+.4f}/T: {min(steps)} to {max(steps)}"
+        differ = [t for t in blocks if expected[t][3] != unwrapped[t][3]]
+        assert len(differ) >= 10, f"at {offset:+.4f}/T the 34-bit estimate differs in {len(differ)} blocks only"
+        quarter = {(unwrapped[t][3] - expected[t][3]) % (1 << 16) for t in differ}
+        dut._log.info("%+.4f/T: the 34-bit estimate differs in %d of %d blocks, by %s", offset, len(differ),
+                      len(blocks), sorted(quarter))
+
+    records = await run_stream(dut, stream)
+    compare(dut, stream, records)
