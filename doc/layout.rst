@@ -158,7 +158,7 @@ Results
    ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
    ``svl_demap_P32``          77a7602   245,824 70,367   +725.0   +1750.3  +49.9   +4.6    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
-   ``svl_foe_P8``             f75e872   106,902 31,674   +492.0   +1769.8  +43.4   +15.9   0    0        proved
+   ``svl_foe_P8``             8b9afab   107,059 31,684   +481.3   +1795.9  +42.6   +14.5   0    0        proved
    ``svl_fe_iq_P32``          f75e872   126,993 34,827   +663.0   +1636.2  +46.3   +26.1   0    0        proved
    ``svl_fe_agc_P32``         f75e872   73,349  21,818   +586.9   +1596.2  +56.0   +24.4   0    0        proved
    ``svl_fe_los_P32``         f75e872   44,762  13,306   +1350.0  +1959.0  +42.7   +21.6   0    0        proved
@@ -202,9 +202,10 @@ period of its row. Every block meets the pass criteria.
   unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
   through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
   1,000 ps, and the bank-in-use register to its port, due at 625 ps.
-- Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``
-  and ``svl_demap_P32`` have been laid out since the last change to
-  ``svl_pkg``. The first four are the blocks whose ports the port pairs name.
+- Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``,
+  ``svl_demap_P32`` and ``svl_foe_P8`` have been laid out since the last
+  change to ``svl_pkg``. The first four are the blocks whose ports the port
+  pairs name.
 
 Equivalence
 -----------
@@ -313,8 +314,8 @@ registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
    ``test_pilot`` (3 tests)          synthesized, earlier  121,146 51.2 min 1.9 GB  ``make sim-pilot_gate GATE_NETLIST=synth``
    ``test_timing.test_loop_bittrue`` synthesized, P = 32   645,417 5.3 min  11.1 GB ``make sim-timing_gate GATE_NETLIST=synth``
    ``test_fe.test_deskew``           synthesized, P = 32   550,527 0.7 min  9.5 GB  ``make sim-fe_gate GATE_NETLIST=synth``
-   ``test_foe.test_bit_true``        routed, P = 8         106,902 2.2 min  2.1 GB  ``make sim-foe_gate P=8``
-   ``test_foe.test_bit_true``        synthesized, P = 32   368,210 2.8 min  6.5 GB  ``make sim-foe_gate GATE_NETLIST=synth``
+   ``test_foe.test_bit_true``        routed, P = 8         107,059 0.7 min  2.0 GB  ``make sim-foe_gate P=8``
+   ``test_foe.test_bit_true``        synthesized, P = 32   368,412 3.0 min  6.9 GB  ``make sim-foe_gate P=32 GATE_NETLIST=synth``
    ================================= ===================== ======= ======== ======= ===================================================
 
 Every test passed. The routed demapper row ran on the layout of the Results

@@ -179,7 +179,7 @@ Small build
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
    ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
-   ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
+   ``svl_foe``         8b9afab 355,278   34,747    -42.7  +72.3  input valid into the estimate difference
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
    ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
@@ -190,7 +190,7 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,303,689 cells, 1,275,567 of them registers, and 74 register file macros
+8,334,730 cells, 1,282,677 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -201,8 +201,9 @@ port pairs.
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
 which tripled its cells. The rows of earlier commits predate it.
 
-Every unit meets the clock by the report slack, ``svl_cpr`` only when built
-for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
+Every unit but ``svl_foe`` meets the clock by the report slack, ``svl_cpr``
+only when built for 2,750 ps. The miss of ``svl_foe`` is described under
+Misses and gaps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run (41 ps
 on ``7ed4991``), so its margin is small in either build. The next end of the
 same average has 97 ps. The worst path of ``svl_fe`` starts at its
@@ -231,7 +232,7 @@ Large build
    ``svl_eq.grad``      2     783,892    108,072   0      117,034   +513   +666   gradient product
    ``svl_eq.stat``      1     29,501     5,717     0      4,420     +999   +1303  input square
    ``svl_eq``           1     170,160    51,195    103    51,105    +406   +4     tap step of the adaptation
-   ``svl_foe``          1     1,047,759  100,070   0      146,172   +45    +27    table lookup of the derotation
+   ``svl_foe``          1     1,047,881  100,076   0      146,186   -93.4  +8.1   differential product of the estimate
    ``svl_cpr.vv``       2     605,914    129,066   0      97,873    +132   +23    fourth power of the symbols
    ``svl_cpr.dpll``     2     322,389    54,734    0      47,180    +138   +26    integral step into the block-start phase
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
@@ -241,22 +242,22 @@ Large build
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,080,385 3,258,119 208    3,349,690 +29
+   total                      22,080,507 3,258,125 208    3,349,704 -93.4
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
 ``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
 those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
-(``make synth-unit UNIT=svl_demap P=96``, the same run as its row) and every
-other row on ``807081d``. The ``svl_cpr`` row predates the change that gives
-its sub-modules the tag pipeline from its registers, and the ``svl_cd`` and
-``svl_eq`` rows predate the port pairs, which give their coefficient and
-tap ports tighter budgets.
+(``make synth-unit UNIT=svl_demap P=96``, the same run as its row),
+``svl_foe`` on ``8b9afab`` and every other row on ``807081d``. The
+``svl_cpr`` row predates the change that gives its sub-modules the tag
+pipeline from its registers, and the ``svl_cd`` and ``svl_eq`` rows predate
+the port pairs, which give their coefficient and tap ports tighter budgets.
 
-Every row meets the clock by the report slack. The tightest is the
-equalizer's filter lane group (+29 ps). ``svl_demap`` missed by 70.6 ps on
-``7ed4991``, from the partial sums into the signal mean of its noise
+Every row but ``svl_foe`` meets the clock by the report slack (Misses and
+gaps). The tightest of the others is the equalizer's filter lane group
+(+29 ps). ``svl_demap`` missed by 70.6 ps on ``7ed4991``, from the partial sums into the signal mean of its noise
 estimate. We now register the carry of the parts' five low bits in the part
 stage, and the leaky averages take the mask of their borrow from a register
 loaded with the shift. Both keep every result and the latency. The estimate
@@ -317,12 +318,26 @@ Misses and gaps
   detector. With it, ``make synth-unit UNIT=svl_tloop P=96`` on ``74be736``
   gives 1,288,879 cells (149,617 registers) and +39.2 ps report slack
   (+179.6 ps estimate) on the estimator's sample copies into the product
-  stage. The ``svl_foe`` row at P = 32 predates
-  the two changes that closed its derotation at P = 96 and was not run again.
-- Every figure here but those of ``svl_demap`` and the FD equalizer's engine
-  and taps predates the last change to ``svl_pkg``, which widened the
-  sideband and configuration structures, and none of the others has been run
-  again since.
+  stage.
+- ``svl_foe`` misses the clock by the report slack at both builds and meets
+  it by the estimate. At P = 32 (``make synth-unit UNIT=svl_foe P=32`` on
+  ``8b9afab``) the report slack is -42.7 ps (+72.3 ps estimate), from the
+  input valid register through the hold decision into the 32-bit adder of
+  the estimate difference, which synthesis built as a ripple chain of about
+  30 full adders. At P = 96 (``make synth-part P=96 RUN=svl_foe``) it is
+  -93.4 ps (+8.1 ps estimate), on the differential products of the first
+  estimate stage. The same two runs on ``30cc836``, before the estimate was
+  held to one turn, gave -54.5 ps on the table lookup of the derotation
+  (+17.0 ps on the difference) and -134.8 ps on a differential product
+  (-123.8 ps on the difference), so both misses predate the one-turn
+  estimate. A separate copy of the valid bit for the smoothing stage gave
+  -100.1 ps at P = 32, from the smoothing shift into the same adder, and was
+  not kept.
+  The layout at P = 8 meets setup with +481.3 ps (Layout and netlist checks).
+- Every figure here but those of ``svl_demap``, ``svl_foe`` and the FD
+  equalizer's engine and taps predates the last change to ``svl_pkg``,
+  which widened the sideband and configuration structures, and none of the
+  others has been run again since.
 - ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and
   ``svl_fdeq_stat`` at either build have not been synthesized. The filter
   path at P = 32 took 7 GB, and P = 96 is about twice its size.

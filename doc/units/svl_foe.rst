@@ -251,19 +251,19 @@ first 400 cycles is judged.
      - ``make sim-foe_offset96`` (P = 96)
    * - +(1/8 - 0.002)/T
      - 0.002/T
-     - 0.00081/T
-     - 0.00049/T
+     - 0.00083/T
+     - 0.00051/T
    * - -(1/8 - 0.002)/T
      - 0.002/T
      - 0.00095/T
-     - 0.00053/T
+     - 0.00056/T
    * - 0.05/T
      - 0.002/T
-     - 0.00096/T
-     - 0.00076/T
+     - 0.00098/T
+     - 0.00075/T
    * - 0
      - 0.002/T
-     - 0.00075/T
+     - 0.00077/T
      - 0.00054/T
 
 The worst error is given. Both tests also pass on Verilator
