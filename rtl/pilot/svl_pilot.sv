@@ -3,7 +3,7 @@ module svl_pilot
   import svl_pkg::*;
 #(
     parameter int P     = 32,
-    parameter int EQ_FD = 0    // X/Y realignment of up to 12 symbols, one more cycle
+    parameter int EQ_FD = 0    // X/Y realignment of up to 15 symbols, one more cycle
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -25,7 +25,7 @@ module svl_pilot
 
   localparam int LAT = lat_pilot(P, EQ_FD);
   localparam int LAT_BASE = lat_pilot(P);  // record and data delay, the same in every build
-  localparam int REACH = (EQ_FD != 0) ? 12 : 2;  // largest X/Y realignment in symbols
+  localparam int REACH = (EQ_FD != 0) ? 15 : 7;  // largest X/Y realignment in symbols
   localparam int SHIFT_W = $clog2(REACH + 1);
   localparam int SLOTS = (P + PILOT_MIN - 1) / PILOT_MIN;
   localparam int POS_W = $clog2(PILOT_MAX + 1);
@@ -605,10 +605,9 @@ module svl_pilot
 
   `SVL_ASSERT_INIT(a_lat_room, LAT_BASE >= 7 && LAT == LAT_BASE + (EQ_FD != 0 ? LAT_PILOT_FD : 0))
   `SVL_ASSERT_INIT(a_reach_unambiguous, 2 * REACH < PILOT_MIN && REACH <= P)
+  `SVL_ASSERT_INIT(a_shift_width, 2 ** SHIFT_W == REACH + 1)  // every shift code is a valid shift
   `SVL_ASSERT(a_lock_valid, side_o.valid || lock_o == '0, clk_i, rst_ni)
   `SVL_ASSERT(a_shift_one_side, shift_q[0] == '0 || shift_q[1] == '0, clk_i, rst_ni)
-  `SVL_ASSERT(a_shift_range, shift_q[0] <= SHIFT_W'(REACH) && shift_q[1] <= SHIFT_W'(REACH), clk_i,
-              rst_ni)
   `SVL_ASSERT(a_flags_valid, side_o.valid || (flag_x_o == '0 && flag_y_o == '0), clk_i, rst_ni)
   `SVL_ASSERT(a_flag_count, $countones(flag_x_o) <= SLOTS && $countones(flag_y_o) <= SLOTS, clk_i,
               rst_ni)

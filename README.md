@@ -46,8 +46,8 @@ regs (APB4, shadow and commit, CD banks, irq)        mon (status, interrupt sour
 - Fourth-power frequency offset estimator with feedforward derotation.
 - Carrier recovery: Viterbi-and-Viterbi and the low-latency parallel DPLL,
   with a frequency aid and a 16QAM nearest-point detector.
-- Pilot lock, quadrant-slip correction, X/Y realignment (+/-12 symbols in
-  the FD builds), differential
+- Pilot lock, quadrant-slip correction, X/Y realignment (+/-7 symbols,
+  +/-15 in the FD builds), differential
   decoding, and a max-log demapper with pilot flags in `tuser`.
 - APB4 registers with a data-aligned commit, a monitor with loss-of-lock
   interrupts, and a C header (`sw/svl_regs.h`).
