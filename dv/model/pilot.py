@@ -67,8 +67,8 @@ def lat_pilot(p, eq_fd=False):
 
 
 def reach(eq_fd):
-    """Symbols by which X and Y are realigned."""
-    return 12 if eq_fd else 2
+    """Symbols by which X and Y are realigned: the 15-tap filters settle up to 7 apart, the FD ones up to 15."""
+    return 15 if eq_fd else 7
 
 
 # LOCK STATE MACHINE
