@@ -181,7 +181,7 @@ Small build
    ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
    ``svl_foe``         b21abd3 324,237   27,637    +14    +1     sideband into the estimate difference
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
-   ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
+   ``svl_pilot``       3349805 107,010   37,158    +299.6 +387.6 search into the found flag
    ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
    ``svl_regs``        5a71f30 4,659     1,191     +309.2 +220.0 bank in use to coefficient strobe
    ``svl_mon``         5b38adc 3,381     1,068     +290.9 +199.6 pilot lock to interrupt source
@@ -190,7 +190,7 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,303,689 cells, 1,275,567 of them registers, and 74 register file macros
+8,618,287 cells, 1,311,888 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -200,6 +200,12 @@ port pairs.
 
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
 which tripled its cells. The rows of earlier commits predate it.
+
+``svl_pilot`` with ``EQ_FD = 1`` (``make synth-unit UNIT=svl_pilot P=32
+SYNTH_PARAMS="EQ_FD=1"`` on ``3349805``) has 114,048 cells, 39,345 of them
+registers, and +280.9 ps report slack (+305.5 ps estimate) from the search
+into the found offset. None of its 20 worst ends is in the realignment. It
+was not synthesized at P = 96.
 
 Every unit meets the clock by the report slack, ``svl_cpr`` only when built
 for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
@@ -236,26 +242,30 @@ Large build
    ``svl_cpr.dpll``     2     322,389    54,734    0      47,180    +138   +26    integral step into the block-start phase
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
-   ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
+   ``svl_pilot``        1     246,241    64,016    0      38,275    +98.6  +35.3  search offset into the lock window count
    ``svl_demap``        1     560,869    58,702    105    88,170    +75.3  +14    low-bit carry into the signal mean
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,080,385 3,258,119 208    3,349,690 +29
+   total                      22,087,003 3,258,399 208    3,350,554 +29
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
 each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
 ``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
 those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
-(``make synth-unit UNIT=svl_demap P=96``, the same run as its row) and every
-other row on ``807081d``. The ``svl_cpr`` row predates the change that gives
+(``make synth-unit UNIT=svl_demap P=96``, the same run as its row),
+``svl_pilot`` on ``3349805`` (``make synth-unit UNIT=svl_pilot P=96``, also
+the same run) and every other row on ``807081d``. The ``svl_cpr`` row predates the change that gives
 its sub-modules the tag pipeline from its registers, and the ``svl_cd`` and
 ``svl_eq`` rows predate the port pairs, which give their coefficient and
 tap ports tighter budgets.
 
 Every row meets the clock by the report slack. The tightest is the
-equalizer's filter lane group (+29 ps). ``svl_demap`` missed by 70.6 ps on
+equalizer's filter lane group (+29 ps). The output register of
+``svl_pilot`` selects among eight shifts of each input within the same
+latency, and none of its paths is among the unit's 20 worst ends, the last
+of which has +242.9 ps. ``svl_demap`` missed by 70.6 ps on
 ``7ed4991``, from the partial sums into the signal mean of its noise
 estimate. We now register the carry of the parts' five low bits in the part
 stage, and the leaky averages take the mask of their borrow from a register
@@ -319,8 +329,8 @@ Misses and gaps
   (+179.6 ps estimate) on the estimator's sample copies into the product
   stage. The ``svl_foe`` row at P = 32 predates
   the two changes that closed its derotation at P = 96 and was not run again.
-- Every figure here but those of ``svl_demap`` and the FD equalizer's engine
-  and taps predates the last change to ``svl_pkg``, which widened the
+- Every figure here but those of ``svl_demap``, ``svl_pilot`` and the FD
+  equalizer's engine and taps predates the last change to ``svl_pkg``, which widened the
   sideband and configuration structures, and none of the others has been run
   again since.
 - ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and
