@@ -155,7 +155,7 @@ Results
    ``svl_ebuf_P32``           ad3df92   48,077  12,958   +1301.6  +1955.2  +53.7   +26.1   0    0        proved
    ``svl_regs_P32``           5a71f30   6,440   2,047    +263.2   +322.0   +57.6   +43.9   0    0        proved
    ``svl_mon_P32``            f88833e   4,853   1,629    +241.1   +309.7   +12.8   +23.9   0    0        proved
-   ``svl_pilot_P32``          ef31fa1   143,413 42,682   +878.8   +2042.8  +36.3   +12.2   0    0        proved
+   ``svl_pilot_P32``          3349805   147,294 43,807   +899.4   +2049.6  +38.9   +14.6   0    0        proved
    ``svl_demap_P32``          77a7602   245,824 70,367   +725.0   +1750.3  +49.9   +4.6    0    0        proved
    ``svl_tloop_P32``          32f3c60   220,372 53,221   +362.4   +1607.7  +37.9   +15.0   0    0        proved
    ``svl_foe_P8``             f75e872   106,902 31,674   +492.0   +1769.8  +43.4   +15.9   0    0        proved
@@ -202,9 +202,10 @@ period of its row. Every block meets the pass criteria.
   unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
   through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
   1,000 ps, and the bank-in-use register to its port, due at 625 ps.
-- Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``
-  and ``svl_demap_P32`` have been laid out since the last change to
-  ``svl_pkg``. The first four are the blocks whose ports the port pairs name.
+- Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``,
+  ``svl_demap_P32`` and ``svl_pilot_P32`` have been laid out since the last
+  change to ``svl_pkg``. The first four are the blocks whose ports the port
+  pairs name.
 
 Equivalence
 -----------
@@ -290,6 +291,7 @@ only after a read.
    ``svl_tloop``       synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_tloop GATE_NETLIST=synth``
    ``svl_foe``         synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_foe GATE_NETLIST=synth``
    ``svl_foe``         routed, P = 8            ``make pnr-gate-reset UNIT=svl_foe P=8``
+   ``svl_pilot``       routed, P = 32           ``make pnr-gate-reset UNIT=svl_pilot``
    ``svl_pilot``       synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_pilot GATE_NETLIST=synth``
    ``svl_cpr_dpll``    synthesized, P = 32      ``make pnr-gate-reset RUN=svl_cpr_dpll_P32 GATE_NETLIST=synth``
    ``svl_eq_adapt``    synthesized              ``make pnr-gate-reset RUN=svl_eq_adapt GATE_NETLIST=synth``
