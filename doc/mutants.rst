@@ -179,8 +179,9 @@ follows.
        tasks
    * - M40
      - reset value of ``err_limit_q`` in ``svl_pilot`` set to all ones
-     - proved equivalent by the miter at P = 4, induction of depth 1 in both
-       tasks
+     - proved equivalent by the miter at P = 8, induction of depth 1 in both
+       tasks. The unit no longer elaborates at P = 4, because the block must
+       hold the realignment reach of 7 symbols
    * - M44
      - count of the correlation decisions of ``svl_fdeq_stat`` starting at
        all ones
@@ -230,3 +231,6 @@ of CPU time. ``make mutants-equiv`` prints the CPU time of each row. The
 miters take 12 s (M38), 71 s (M31) and 266 s (M40), elaboration included
 (351 s in all). In M40 about 100 s of it is the
 elaboration of ``svl_pilot`` and the miter and the rest is the solver.
+These figures predate the move of M40 from P = 4 to P = 8, after which its
+row alone took 304 s (``dv/mutants/equiv.py --ids M40``, the script of
+``make mutants-equiv``).
