@@ -6,7 +6,7 @@ from tb.bus import pack_cplx, pack_struct, run_cycles, start_clock_reset, unpack
 from test_pilot_sync import (STRUCTS, SYM_W, channel, idle_cycles, lock_block, lock_bound, streams, transmit,
                              wrong_symbols)
 
-REACH = 12
+REACH = 15
 
 
 async def run_skew(dut, spacing, start, rotations, swap, skew, blocks, seed):
@@ -81,13 +81,20 @@ async def run_skew(dut, spacing, start, rotations, swap, skew, blocks, seed):
     return p, bits, pilots, out
 
 
+def reach_cases():
+    """Every distance from 1 to 15 once at S = 32, 48 or 64 with the sign and exchange alternating, and both signs
+    of the largest distances at S = 32, where they come closest to S/2."""
+    cases = [((-1) ** distance * distance, distance % 3 == 0, (32, 48, 64)[distance % 3])
+             for distance in range(1, REACH + 1)]
+    return cases + [(REACH, True, 32), (-(REACH - 1), False, 32), (REACH - 1, True, 64)]
+
+
 @cocotb.test()
 async def test_skew_realignment(dut):
-    """Y late or early by up to 12 symbols, tributaries exchanged in half of the runs: outputs realigned."""
-    cases = ((REACH, False, 32), (-REACH, True, 32), (7, True, 64), (-5, False, 64), (1, False, 32),
-             (-REACH, False, 48), (REACH - 1, True, 48))
+    """Y late or early by every distance up to 15 symbols, tributaries exchanged in a third of the runs: outputs
+    realigned."""
     p = len(dut.flag_x_o)
-    for index, (skew, swap, spacing) in enumerate(cases):
+    for index, (skew, swap, spacing) in enumerate(reach_cases()):
         start = 5 + 3 * index
         blocks = lock_bound(8) * spacing // p + 30
         p, bits, pilots, out = await run_skew(dut, spacing, start, (index % 4, 3 - index % 4), swap, skew,
@@ -105,7 +112,7 @@ async def test_skew_realignment(dut):
 
 @cocotb.test()
 async def test_skew_beyond_reach(dut):
-    """A skew of 13 symbols is beyond the reach: X and Y leave unaligned, as the model has it."""
+    """A skew of 16 symbols is beyond the reach: X and Y leave unaligned, as the model has it."""
     p = len(dut.flag_x_o)
     spacing = 64
     for index, skew in enumerate((REACH + 1, -(REACH + 1))):

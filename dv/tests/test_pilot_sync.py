@@ -407,3 +407,90 @@ async def test_grid_and_quadrant_16qam(dut):
     check_stat(stat, spacing, start, p)
     unlocked = [b for b in range(locked, blocks) if out[b]["lock_o"] != 3]
     assert not unlocked, f"lock_o low after lock in blocks {unlocked[:5]}"
+
+
+# REALIGNMENT REACH
+REACH = 7  # symbols, the 15-tap builds
+
+
+def lagged_wrong(decided, sent_bits, flags, pilot, lags, first):
+    """Output symbols whose decisions or flags differ from their own tributary `lags[o]` symbols back."""
+    wrong = []
+    count = decided.shape[1]
+    for o in range(2):
+        n = np.arange(max(first, lags[o]), min(count, count + lags[o]))
+        bad = np.any(decided[o, n] != sent_bits[o, n - lags[o]], axis=1) | (flags[o, n] != pilot[n - lags[o]])
+        wrong.append(n[bad])
+    return wrong
+
+
+async def skew_run(dut, spacing, skew, swap, index):
+    """One stream with Y late by `skew` symbols (early when negative); decisions, flags and lock after lock."""
+    p = len(dut.flag_x_o)
+    start = 7 + 5 * index
+    blocks = lock_bound(8) * spacing // p + 20
+    p, bits, pilot, out, stat = await run(dut, spacing, start, (index % 4, (index + 3) % 4), swap, blocks,
+                                          40 + index, skew=skew)
+    decided, flags, lock = streams(out, p)
+    first = lock_block(out, 8, spacing, p) + 1
+    assert lock[:, first:].all(), f"S={spacing}, Y skew {skew:+d}: lock_o dropped after lock"
+    return p, bits, pilot, decided, flags, first * p, stat
+
+
+@cocotb.test()
+async def test_skew_reach(dut):
+    """Y late or early by every distance from one to seven symbols at S = 32 and 64, the tributaries exchanged in
+    every other run: both outputs' pilots on the same lanes and each output on its own tributary."""
+    failed = []
+    index = 0
+    for spacing in (32, 64):
+        for distance in range(1, REACH + 1):
+            for sign in (1, -1):
+                skew = sign * distance
+                swap = index % 2 == 1
+                p, bits, pilot, decided, flags, first, stat = await skew_run(dut, spacing, skew, swap, index)
+                index += 1
+                lag = max(skew, 0)
+                apart = np.flatnonzero(flags[0, first:] != flags[1, first:])
+                wrong = lagged_wrong(decided, bits, flags, pilot, (lag, lag), first)
+                fields = unpack_struct(STRUCTS["stat_pilot_t"], stat)
+                offsets = fields["offset"] & 0xFF, fields["offset"] >> 8
+                if apart.size or wrong[0].size or wrong[1].size:
+                    failed.append(f"S={spacing} skew {skew:+d} swap {int(swap)}: flags apart at {apart.size} "
+                                  f"symbols, wrong symbols {wrong[0].size} / {wrong[1].size}, "
+                                  f"offsets X {offsets[0]} Y {offsets[1]}")
+                    dut._log.info("%s", failed[-1])
+                else:
+                    dut._log.info("S=%d, Y skew %+d, swap %d: aligned, offsets X %d Y %d", spacing, skew, swap,
+                                  *offsets)
+    assert not failed, f"{len(failed)} of {index} runs not realigned: " + "; ".join(failed)
+
+
+@cocotb.test()
+async def test_skew_beyond_reach(dut):
+    """Y late or early by eight symbols at S = 32 and 64: no realignment, each output on its own tributary with
+    its own delay."""
+    index = 30
+    for spacing in (32, 64):
+        for skew in (REACH + 1, -(REACH + 1)):
+            p, bits, pilot, decided, flags, first, stat = await skew_run(dut, spacing, skew, False, index)
+            index += 1
+            lags = (0, skew)
+            wrong = lagged_wrong(decided, bits, flags, pilot, lags, first)
+            assert wrong[0].size == 0 and wrong[1].size == 0, \
+                (f"S={spacing}, Y skew {skew:+d}: outputs differ from their tributaries {lags} symbols back at "
+                 f"{wrong[0][:3]} / {wrong[1][:3]}")
+            x_pilots = np.flatnonzero(flags[0, first:]) + first
+            x_pilots = x_pilots[(x_pilots + skew >= 0) & (x_pilots + skew < flags.shape[1])]
+            assert x_pilots.size >= 4 and flags[1, x_pilots + skew].all() and not flags[1, x_pilots].any(), \
+                f"S={spacing}, Y skew {skew:+d}: Y pilots are not {skew} symbols from the X pilots"
+            check_stat_apart(stat, spacing, skew)
+            dut._log.info("S=%d, Y skew %+d: left %d symbols apart", spacing, skew, skew)
+
+
+def check_stat_apart(stat, spacing, skew):
+    fields = unpack_struct(STRUCTS["stat_pilot_t"], stat)
+    assert fields["lock"] == 3, f"lock bits {fields['lock']}"
+    offsets = fields["offset"] & 0xFF, fields["offset"] >> 8
+    assert (offsets[1] - offsets[0]) % spacing == skew % spacing, \
+        f"S={spacing}, Y skew {skew:+d}: offsets X {offsets[0]}, Y {offsets[1]}"
