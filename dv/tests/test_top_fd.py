@@ -13,7 +13,8 @@ LATENCY_LIMIT = 200  # cycles, large build
 RECORD_CYCLES = {32: 1500, 96: 400}  # after the relock, which follows the marked blocks and first bank flips
 STEP_SHIFT = 11  # FD CMA and DD-LMS step shift at which the small build's chain model converged on seed 3
 FD_TAPS, FD_CENTRE, START_TAP = 65, 32, 16384
-SKEW = 12  # symbols, the pilot unit's X/Y reach in the FD builds
+SKEW = 12  # symbols
+REACH = 15  # symbols, the pilot unit's X/Y realignment in the FD builds
 
 
 def fd_settings(p, **changes):
@@ -157,9 +158,8 @@ async def wait_pilot_lock(env, s, log):
     raise AssertionError(f"no timing and pilot lock within {s.lock_limit} cycles of the tap writes")
 
 
-@cocotb.test()
-async def test_top_fd_skew(dut):
-    """Y taken 12 symbols ahead of X by frozen taps, realigned by the pilot unit."""
+async def frozen_skew(dut, skew):
+    """Y taken `skew` symbols ahead of X by frozen taps, realigned by the pilot unit."""
     log = dut._log
     p = top_p(dut)
 
@@ -180,21 +180,22 @@ async def test_top_fd_skew(dut):
     await program(env, s)
     await env.clocks(64)
 
-    # The Y filter's spike moves from tap 32 to tap 8, so Y leaves 12 symbols early
+    # The Y filter's spike moves from the centre tap 2 * skew taps back, so Y leaves skew symbols early
+    moved = FD_CENTRE - 2 * skew
     await env.write(tap_word("yy", FD_CENTRE), 0)
-    await env.write(tap_word("yy", FD_CENTRE - 2 * SKEW), START_TAP << 16)
+    await env.write(tap_word("yy", moved), START_TAP << 16)
     await env.write(regs.CTRL, regs.TAP_SNAPSHOT)
-    words = [await env.read(tap_word("yy", t)) for t in (FD_CENTRE - 2 * SKEW, FD_CENTRE)]
-    assert words == [START_TAP << 16, 0], f"Y taps 8 and 32 read {words} after the writes"
+    words = [await env.read(tap_word("yy", t)) for t in (moved, FD_CENTRE)]
+    assert words == [START_TAP << 16, 0], f"Y taps {moved} and {FD_CENTRE} read {words} after the writes"
     took = await wait_pilot_lock(env, s, log)
     log.info("timing and pilot lock %d cycles after the tap writes", took)
 
-    # The pilot grids found on the two inputs must lie 12 symbols apart
+    # The pilot grids found on the two inputs must lie skew symbols apart
     pilot = (await env.snapshot())[regs.SNAP_PILOT]
     offsets = (pilot >> 8) & 0xFF, (pilot >> 16) & 0xFF
     apart = (offsets[0] - offsets[1]) % s.spacing
     log.info("pilot offsets X %d, Y %d", *offsets)
-    assert apart in (SKEW, s.spacing - SKEW), f"pilot offsets X {offsets[0]}, Y {offsets[1]} are not {SKEW} apart"
+    assert apart in (skew, s.spacing - skew), f"pilot offsets X {offsets[0]}, Y {offsets[1]} are not {skew} apart"
     await env.clocks(s.settle)
 
     start = len(env.collect())
@@ -202,3 +203,15 @@ async def test_top_fd_skew(dut):
     beats = env.collect()[start:]
     offsets = check_qpsk_stream(env, chan_out, beats, s.spacing, log)
     check_aligned(env, beats, offsets, log)
+
+
+@cocotb.test()
+async def test_top_fd_skew(dut):
+    """Y taken 12 symbols ahead of X by frozen taps, realigned by the pilot unit."""
+    await frozen_skew(dut, SKEW)
+
+
+@cocotb.test()
+async def test_top_fd_skew_reach(dut):
+    """Y taken 15 symbols ahead of X, the reach of the realignment."""
+    await frozen_skew(dut, REACH)
