@@ -328,11 +328,13 @@ known issues.
        realignment of +/-2 symbols pairs X symbol k with Y symbol k+7 or k+8
        in every beat. The skew can reach the whole DGD plus one symbol.
      - high
-     - In the FD builds ``svl_pilot`` realigns X and Y by up to +/-12
-       symbols, unambiguous for S >= 32, with one more cycle of pilot delay.
+     - In the FD builds ``svl_pilot`` realigns X and Y by up to +/-15
+       symbols, the largest reach unambiguous for S >= 32, with one more
+       cycle of pilot delay. The 15-tap builds realign by up to +/-7.
      - ``test_skew_realignment`` and ``test_skew_beyond_reach`` in
-       ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (skews of +/-12
-       realigned, +/-13 left apart); the top-level FD tests (Test plan)
+       ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (every skew from 1
+       to 15 symbols, late and early in turn, realigned, and +/-16 left
+       apart); the top-level FD tests (Test plan)
    * - R27
      - After reset the taps are start spikes but unreset coefficient banks
        hold power-up contents until the first new bank, and updates marked
