@@ -181,7 +181,7 @@ Small build
    ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
    ``svl_foe``         8b9afab 355,278   34,747    -42.7  +72.3  input valid into the estimate difference
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
-   ``svl_pilot``       8b67b09 101,362   36,868    +308   +419   search into the found flag
+   ``svl_pilot``       3349805 107,010   37,158    +299.6 +387.6 search into the found flag
    ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
    ``svl_regs``        5a71f30 4,659     1,191     +309.2 +220.0 bank in use to coefficient strobe
    ``svl_mon``         5b38adc 3,381     1,068     +290.9 +199.6 pilot lock to interrupt source
@@ -190,7 +190,7 @@ Small build
 
 Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
 (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,334,730 cells, 1,282,677 of them registers, and 74 register file macros
+8,649,328 cells, 1,318,998 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -200,6 +200,12 @@ port pairs.
 
 The ``svl_tloop`` row is the unit with the determinant form of the detector,
 which tripled its cells. The rows of earlier commits predate it.
+
+``svl_pilot`` with ``EQ_FD = 1`` (``make synth-unit UNIT=svl_pilot P=32
+SYNTH_PARAMS="EQ_FD=1"`` on ``3349805``) has 114,048 cells, 39,345 of them
+registers, and +280.9 ps report slack (+305.5 ps estimate) from the search
+into the found offset. None of its 20 worst ends is in the realignment. It
+was not synthesized at P = 96.
 
 Every unit but ``svl_foe`` meets the clock by the report slack, ``svl_cpr``
 only when built for 2,750 ps. The miss of ``svl_foe`` is described under
@@ -237,12 +243,12 @@ Large build
    ``svl_cpr.dpll``     2     322,389    54,734    0      47,180    +138   +26    integral step into the block-start phase
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
    ``svl_cpr``          1     513,761    147,254   0      87,471    +399   +144   polar CORDIC of one lane
-   ``svl_pilot``        1     239,623    63,736    0      37,411    +70    +63    search offset into the lock window count
+   ``svl_pilot``        1     246,241    64,016    0      38,275    +98.6  +35.3  search offset into the lock window count
    ``svl_demap``        1     560,869    58,702    105    88,170    +75.3  +14    low-bit carry into the signal mean
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,080,507 3,258,125 208    3,349,704 -93.4
+   total                      22,087,125 3,258,405 208    3,350,572 -93.4
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
@@ -250,14 +256,18 @@ each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
 ``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
 those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
 (``make synth-unit UNIT=svl_demap P=96``, the same run as its row),
-``svl_foe`` on ``8b9afab`` and every other row on ``807081d``. The
-``svl_cpr`` row predates the change that gives its sub-modules the tag
+``svl_foe`` on ``8b9afab``, ``svl_pilot`` on ``3349805`` (``make synth-unit
+UNIT=svl_pilot P=96``, also the same run) and every other row on ``807081d``.
+The ``svl_cpr`` row predates the change that gives its sub-modules the tag
 pipeline from its registers, and the ``svl_cd`` and ``svl_eq`` rows predate
 the port pairs, which give their coefficient and tap ports tighter budgets.
 
 Every row but ``svl_foe`` meets the clock by the report slack (Misses and
 gaps). The tightest of the others is the equalizer's filter lane group
-(+29 ps). ``svl_demap`` missed by 70.6 ps on ``7ed4991``, from the partial sums into the signal mean of its noise
+(+29 ps). The output register of ``svl_pilot`` selects among eight shifts of
+each input within the same latency, and none of its paths is among the
+unit's 20 worst ends, the last of which has +242.9 ps. ``svl_demap`` missed
+by 70.6 ps on ``7ed4991``, from the partial sums into the signal mean of its noise
 estimate. We now register the carry of the parts' five low bits in the part
 stage, and the leaky averages take the mask of their borrow from a register
 loaded with the shift. Both keep every result and the latency. The estimate
@@ -334,8 +344,8 @@ Misses and gaps
   -100.1 ps at P = 32, from the smoothing shift into the same adder, and was
   not kept.
   The layout at P = 8 meets setup with +481.3 ps (Layout and netlist checks).
-- Every figure here but those of ``svl_demap``, ``svl_foe`` and the FD
-  equalizer's engine and taps predates the last change to ``svl_pkg``,
+- Every figure here but those of ``svl_demap``, ``svl_foe``, ``svl_pilot``
+  and the FD equalizer's engine and taps predates the last change to ``svl_pkg``,
   which widened the sideband and configuration structures, and none of the
   others has been run again since.
 - ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and
