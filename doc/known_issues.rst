@@ -307,9 +307,9 @@ Synthesis and layout
   ran out of memory. Its parts meet the clock at 2,750 ps (``make synth
   P=96``).
 - The whole design has not been synthesized as one run. At P = 96 the
-  bottom-up build meets the clock on every row but svl_foe, with 22,080,507
-  cells and 208 macros (``make synth P=96``). Sixteen of its rows were synthesized before
-  the last change to ``svl_pkg``, which only the carrier recovery reads, and
+  bottom-up build meets the clock on every row but svl_foe, with 22,087,125
+  cells and 208 macros (``make synth P=96``). Most of its rows were synthesized before
+  the last logic change to ``svl_pkg``, which only the carrier recovery reads, and
   were not run again. The svl_tloop row predates the acquisition time-out,
   and the new RTL gives +58.2 ps (``make synth-unit UNIT=svl_tloop P=96``).
   svl_eq at P = 96 is judged by its parts (Synthesis and timing).

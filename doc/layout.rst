@@ -204,7 +204,7 @@ period of its row. Every block meets the pass criteria.
   1,000 ps, and the bank-in-use register to its port, due at 625 ps.
 - Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``,
   ``svl_demap_P32``, ``svl_foe_P8`` and ``svl_pilot_P32`` have been laid out since the last
-  change to ``svl_pkg``. The first four are the blocks whose ports the port
+  logic change to ``svl_pkg``. The first four are the blocks whose ports the port
   pairs name.
 
 Equivalence

@@ -345,7 +345,7 @@ Misses and gaps
   not kept.
   The layout at P = 8 meets setup with +481.3 ps (Layout and netlist checks).
 - Every figure here but those of ``svl_demap``, ``svl_foe``, ``svl_pilot``
-  and the FD equalizer's engine and taps predates the last change to ``svl_pkg``,
+  and the FD equalizer's engine and taps predates the last logic change to ``svl_pkg``,
   which widened the sideband and configuration structures, and none of the
   others has been run again since.
 - ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and

@@ -64,7 +64,7 @@ package svl_pkg;
   localparam int LAT_EB = 2;
   localparam int LAT_EQ = 10;
   localparam int LAT_FDEQ = 40;
-  localparam int LAT_PILOT_FD = 1;  // extra pilot delay of the +/-12 symbol X/Y realignment
+  localparam int LAT_PILOT_FD = 1;  // extra pilot delay of the wider X/Y realignment of the FD builds
   localparam int LAT_FOE = 8;
   localparam int LAT_CPR = 37;
   localparam int LAT_CPR_ERR = 38;  // CPR input to equalizer error output

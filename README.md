@@ -113,7 +113,7 @@ checks](doc/layout.rst) the sign-off runs.
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
 | synthesis at the slow corner, small build, unit by unit | every unit but `svl_foe` (-42.7 ps, missed) meets 3,125 ps, worst of the others +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps only when built for 2,750 ps (-317 ps built for the clock on an earlier commit) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
-| synthesis at the slow corner, large build, bottom-up | every row but `svl_foe` (-93.4 ps, missed) meets 3,125 ps, worst of the others +29 ps, 22,080,507 cells and 208 macros | no negative slack | `synth P=96` |
+| synthesis at the slow corner, large build, bottom-up | every row but `svl_foe` (-93.4 ps, missed) meets 3,125 ps, worst of the others +29 ps, 22,087,125 cells and 208 macros | no negative slack | `synth P=96` |
 | layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
 | paths across unit boundaries, small build and `svl_regs` at P = 96 | none but the budgeted port pairs, which meet; every unit reset pin and carrier-recovery tag pin from a register | none unbudgeted | `boundary-check` |
 | routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every routed netlist | `pnr`, `pnr-equiv-steps` |
@@ -141,7 +141,7 @@ Bring-up). The main ones:
 - `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` are laid out only by their
   sub-modules, three routed blocks are not proved equal to their RTL, no
   test runs on a whole-design netlist, and most synthesis and layout figures
-  predate the last change to `svl_pkg` ([Layout](doc/layout.rst)).
+  predate the last logic change to `svl_pkg` ([Layout](doc/layout.rst)).
 - The FD builds do not reach lock at their reset equalizer steps
   (`sim-top_fd`, `fd-steps`), their targets are not measured, and
   `svl_fdeq` is not synthesized or laid out as a whole unit.
