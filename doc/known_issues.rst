@@ -157,6 +157,13 @@ Frequency-domain builds and the determinant form
   arms the pilot-loss interrupt, from the active format and ``DD_EN`` rather
   than from the equalizer's own copy, so for a few cycles after a commit the
   arming can follow the new values early.
+- A 65-tap X filter can settle up to 32 taps from its centre tap, which
+  leaves X and Y up to 32 symbols apart, and ``svl_pilot`` realigns at most
+  15 in the FD builds. The pilot grids alone tell a distance only below S/2,
+  and S can be 32, so a wider reach needs the PRBS windows of the two
+  outputs to decide which pilot is the earlier one. Outputs more than 15
+  symbols apart leave with their pilots on different lanes. No test places
+  an FD filter that far off its centre from the channel.
 - The error buffer of ``svl_fdeq`` holds one marked block. Twenty-seven or
   more idle cycles between steps k + 32 and k + 72 of a mark overwrite it,
   which an assertion reports. The EB never stalls that long.
@@ -249,6 +256,13 @@ Timing recovery
 Other units
 -----------
 
+- The Y re-seed test of the equalizers correlates the two outputs at lags of
+  up to 3 symbols (15 taps) and 16 symbols (FD), while a filter that settles
+  off its centre tap leaves the outputs up to 7 (15 taps) or 32 (FD) symbols
+  apart. A Y output that converges onto the polarization of X further away
+  than the test's lags is not re-seeded, and both outputs then carry the
+  same tributary. The conjugate-reversed seed starts Y on the other
+  polarization, and no test has shown such a convergence.
 - The whole-band inverse of the fibre fits the 64-sample overlap only up to
   2.5 T^2, so the specification's CD set is band-limited. It serves up to
   4.07 T^2 (P = 32) and 4.02 T^2 (P = 96), and at 4.0 T^2 its block ends
