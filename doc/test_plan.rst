@@ -273,6 +273,22 @@ Top-level tests
      - The channel exchanges X and Y, in two runs with the Y lanes also two
        symbols late or early. Transmitted X leaves in the X slots, and both
        outputs align to the same transmitted symbol.
+   * - ``sim-top_xy_reach``
+     - ``test_top_xy_reach``
+     - A start-up in which the equalizer leaves X and Y three symbols apart.
+       The case is set in ``dv/tests/cases/xy_reach.json``: DP-QPSK at 20 dB,
+       500 ppm, a random rotation, an offset within 0.01/T, a linewidth of
+       2e-6/T, RMS 45.5 per lane, DC up to 12 and lane skews of 9, 5, 8 and 6
+       samples, with ``EQ_CTRL.MU_CMA_SHIFT`` 10. After reset the test
+       writes ``EQ_CTRL``, ``FE_DESKEW`` (every lane delayed to 9 samples)
+       and ``CTRL`` 0x5, the commit and the relock in one write, and then
+       takes only snapshots.
+       After lock the pilot unit's input is aligned against the transmitted
+       stream: X and Y must enter it at least three and at most seven
+       symbols apart, and the offsets of ``SNAP_PILOT`` must differ by that
+       distance. Hard decisions equal the transmitted bits, each output
+       carries its own polarization, and X and Y align on the same
+       transmitted symbol with coinciding pilot flags in every beat.
    * - ``sim-top_diff``
      - ``test_top_differential``
      - A step of +90 degrees with ``DIFF_EN`` 0: wrong decisions only from two
@@ -402,6 +418,88 @@ Top-level tests
      - ``sw/svl_regs.h`` compiled against the register map: offsets, control,
        status and interrupt bits, field macros, and each write field written
        to the RTL and read back.
+
+X/Y realignment reach
+---------------------
+
+The 15-tap equalizer seeds its Y filters as the conjugate-reversed X filters,
+so an X filter that settles off the centre tap leaves X and Y apart, and no
+loop pulls the filter back. We found such start-ups with ``make xy-sweep``
+on the RTL from before the reach grew to seven symbols. At the reset
+settings the taps stayed within one tap of the centre in every seed we ran.
+A faster X-only CMA (``EQ_CTRL.MU_CMA_SHIFT`` 10 in the small build) lets
+the taps follow the timing drift at 500 ppm while the timing loop acquires,
+and one of three seeds then left X and Y three symbols apart. That seed is
+the case of ``sim-top_xy_reach``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make xy-sweep`` settings
+     - seeds
+     - outcome on the RTL before the change
+   * - P = 32, lane skews 9, 5, 8 and 6, reset values
+     - 1 to 3
+     - aligned, largest taps at the centre
+   * - P = 32, lane skews 31, 0, 24 and 7, reset values
+     - 1 to 6
+     - aligned in 4 seeds. Seeds 4 and 5 locked one pilot search only
+       within 6,000 cycles, with the equalizer in DD-LMS
+   * - P = 32, 500 ppm, ``TL_CTRL.ACQ_LOG2`` 8
+     - 1, 2
+     - aligned
+   * - P = 32, 500 ppm, ``MU_CMA_SHIFT`` 9
+     - 1, 2
+     - no pilot lock within 6,000 cycles, largest taps 3 and 5 taps off
+       the centre
+   * - P = 32, 500 ppm, ``MU_CMA_SHIFT`` 10
+     - 1 to 3
+     - seed 1 three symbols apart with the tributaries left exchanged, seed
+       2 aligned, seed 3 without pilot lock
+   * - P = 32, 500 ppm, ``MU_CMA_SHIFT`` 11
+     - 1 to 4
+     - aligned
+   * - P = 96, lane skews 9, 5, 8 and 6, reset values
+     - 1 to 5
+     - aligned, largest taps one tap off the centre
+   * - P = 96, 500 ppm, ``MU_CMA_SHIFT`` 11
+     - 1, 2
+     - no lock within 4,000 cycles
+
+The realignment tests gave these results on the simulator of record before
+and after the change of reach. The CPU time is that of the make target after
+the change, on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - before
+     - after
+     - CPU time
+   * - ``sim-pilot_sync``, ``sim-pilot_sync96``
+     - ``test_skew_reach`` fails in both builds: 20 of 28 runs not realigned,
+       every distance from 3 to 7 either way, and the exchanged runs left
+       on the wrong tributaries
+     - 12 of 12 pass in each build
+     - 9 s, 9 s
+   * - ``sim-pilot_fd``, ``sim-pilot_fd96``
+     - ``test_skew_realignment`` fails at -13 symbols in both builds
+     - 2 of 2 pass in each build
+     - 10 s, 13 s
+   * - ``sim-top_xy_reach``
+     - fails. X enters the pilot unit three symbols behind Y (largest taps
+       xy 7 and yx 1), and output X carries transmitted Y
+     - passes. Lock 5,740 cycles after the write, ``SNAP_PILOT`` offsets X
+       34 and Y 31, 598 beats with X and Y aligned
+     - 138 s
+   * - ``sim-top_fd``, ``test_top_fd_skew`` and ``test_top_fd_skew_reach``
+       alone
+     - ``test_top_fd_skew_reach`` fails with X and Y 15 symbols apart at
+       the output
+     - both pass. Pilot lock 328 cycles after the tap writes, offsets 1 and
+       50 at 15 symbols, 600 beats aligned
+     - 78 s for the two
 
 Unit tests
 ----------
@@ -586,7 +684,12 @@ run in both builds, the large one as ``NAME96``.
    * - ``sim-pilot_sync``, ``sim-pilot_sync96``
      - ``test_pilot_sync``
      - The unit against the transmitted stream, as the pilot specification
-       lists under Testbenches.
+       lists under Testbenches. Y late and early by every distance from 1 to
+       7 symbols at S = 32 and 64, the tributaries exchanged in every other
+       run, leaves both outputs' pilots on the same lanes and each output on
+       its own tributary (``test_skew_reach``). At 8 symbols either way the
+       outputs stay that far apart, each on its own tributary, and the
+       offsets in ``stat_o`` differ by the skew (``test_skew_beyond_reach``).
    * - ``sim-demap``, ``sim-demap96``
      - ``test_demap``
      - Beats, latency, epoch and noise status against the model, random and
@@ -649,6 +752,14 @@ These run outside CI, on the bit-true model unless stated.
      - the monitor readings against the channel and their bounds
    * - ``pn-burst-pick``
      - burst positions with the carrier turn of each
+   * - ``xy-sweep``
+     - the checks of ``sim-top_xy_reach`` on the RTL for each seed of
+       ``XY_SEEDS``, each in a build folder of its own, with the lane skews
+       ``XY_SKEW`` in the build ``XY_P``. ``XY_PPM``, ``XY_ACQ_LOG2`` and
+       ``XY_MU_CMA`` fix the rate, ``TL_CTRL.ACQ_LOG2`` and
+       ``EQ_CTRL.MU_CMA_SHIFT``, which otherwise keep the seed's draw and
+       their reset values. One line per seed gives the distance at which X
+       and Y enter the pilot unit and the result
 
 Frequency-domain equalizer builds
 ---------------------------------
@@ -725,11 +836,12 @@ The CPR, pilot and register tests of the FD builds take ``EQ_FD=1``:
        only requires that no two idles come in a row, so the idles are
        denser than the EB gives them.
    * - ``sim-pilot_fd``, ``sim-pilot_fd96``
-     - Y late or early by 1 to 12 symbols at S = 32, 48 and 64, tributaries
-       exchanged in half of the runs: every output equals the model at
+     - Y late or early by every distance from 1 to 15 symbols at S = 32, 48
+       and 64, with 14 and 15 either way at S = 32 and tributaries exchanged
+       in a third of the runs: every output equals the model at
        ``lat_pilot(P) + 1``, both pilot grids coincide after lock and each
-       output carries its own tributary. A skew of 13 symbols stays
-       unaligned.
+       output carries its own tributary. A skew of 16 symbols either way
+       stays unaligned.
    * - ``sim-regs_fd``, ``sim-regs_fd96``
      - ``svl_regs`` with ``EQ_FD = 1``: ``BUILD`` and ``LATENCY``, FDEQ reset
        values, fields and the U_LOG2 limits, ``pslverr_o`` on writes to the
@@ -772,9 +884,10 @@ machine.
        and 3, and 4 of 11 the same without it
      - 12 s
    * - ``sim-pilot_fd``, ``sim-pilot_fd96``
-     - 2 of 2 pass in each build. Skews of +12, -12, +11, +7, -5 and +1
-       realigned, +13 and -13 left apart
-     - 10 s, 12 s
+     - 2 of 2 pass in each build. Every skew from 1 to 15 symbols realigned
+       (15 and 14 either way), +16 and -16 left apart. Before the reach
+       went from 12 to 15 symbols the RTL failed at -13
+     - 10 s, 13 s
    * - ``sim-regs_fd``, ``sim-regs_fd96``, ``sim-regs_other``
      - 4 of 4, 4 of 4 and 1 of 1 pass
      - 4 s to 5 s each
@@ -864,7 +977,7 @@ The chain model takes ``eq_fd``. It then runs the cycle model of
 ``dv/model/fdeq_adapt.py`` in place of the 15-tap equalizer, returns the P
 errors of every marked block from the CPR model over the four cycles that
 follow it at P/4 lanes a cycle, and runs the pilot model with its reach of
-12 symbols at ``lat_pilot(P) + 1``. With ``eq_fd`` clear it gives the same
+15 symbols at ``lat_pilot(P) + 1``. With ``eq_fd`` clear it gives the same
 beats as before, bit for bit.
 
 The top-level FD tests set ``TL_CTRL.TED_DET`` with the determinant form's
@@ -903,6 +1016,10 @@ names others.
        pilot lock, hard decisions equal to the transmitted bits, and X and Y
        aligned in every beat, with the pilot grids of the two inputs found
        12 symbols apart.
+   * - ``sim-top_fd``
+     - ``test_top_fd_skew_reach``
+     - The same with the spike at tap 2, so Y leaves 15 symbols ahead of X,
+       the reach of the realignment in the FD builds.
    * - ``sim-top_fd96``
      - ``test_top_fd_large_bittrue``
      - ``test_top_fd_bittrue`` at P = 96 without dispersion (no CD set to
