@@ -31,7 +31,7 @@ def load_case(name):
 
 
 def channel_config(p, seed, skew, ppm=None):
-    """The field case: DP-QPSK at 20 dB with DC, lane skew and a random rotation, offset and rate."""
+    """DP-QPSK at 20 dB with DC, lane skew and a random rotation, offset and rate drawn from the seed."""
     rng = np.random.default_rng(1000 + seed)
     offset, drawn = float(rng.uniform(-0.01, 0.01)), float(rng.uniform(100.0, 500.0))
     return channel.ChannelConfig(

@@ -11,7 +11,7 @@ CHECK_CYCLES = {32: 600, 96: 300}
 
 @cocotb.test()
 async def test_top_xy_seed(dut):
-    """One seed of the field case from XY_SEED and XY_SKEW (lane skews in samples, comma separated), with the rate
+    """One seed of the reach case from XY_SEED and XY_SKEW (lane skews in samples, comma separated), with the rate
     from XY_PPM, TL_CTRL.ACQ_LOG2 from XY_ACQ_LOG2 and EQ_CTRL.MU_CMA_SHIFT from XY_MU_CMA when they are set."""
     p = top_p(dut)
     seed = int(os.environ["XY_SEED"])
