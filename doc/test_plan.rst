@@ -429,8 +429,8 @@ on the RTL from before the reach grew to seven symbols. At the reset
 settings the taps stayed within one tap of the centre in every seed we ran.
 A faster X-only CMA (``EQ_CTRL.MU_CMA_SHIFT`` 10 in the small build) lets
 the taps follow the timing drift at 500 ppm while the timing loop acquires,
-and one of three seeds then left X and Y three symbols apart. That seed is
-the case of ``sim-top_xy_reach``.
+and two of eight seeds then left X and Y three symbols apart. The first of
+them is the case of ``sim-top_xy_reach``.
 
 .. list-table::
    :header-rows: 1
@@ -444,7 +444,8 @@ the case of ``sim-top_xy_reach``.
    * - P = 32, lane skews 31, 0, 24 and 7, reset values
      - 1 to 6
      - aligned in 4 seeds. Seeds 4 and 5 locked one pilot search only
-       within 6,000 cycles, with the equalizer in DD-LMS
+       within 6,000 cycles, with the equalizer in DD-LMS and its largest taps
+       at the centre, and seed 4 does the same after the change
    * - P = 32, 500 ppm, ``TL_CTRL.ACQ_LOG2`` 8
      - 1, 2
      - aligned
@@ -453,15 +454,19 @@ the case of ``sim-top_xy_reach``.
      - no pilot lock within 6,000 cycles, largest taps 3 and 5 taps off
        the centre
    * - P = 32, 500 ppm, ``MU_CMA_SHIFT`` 10
-     - 1 to 3
-     - seed 1 three symbols apart with the tributaries left exchanged, seed
-       2 aligned, seed 3 without pilot lock
+     - 1 to 8
+     - seeds 1 and 6 three symbols apart with the tributaries left
+       exchanged, seed 7 two symbols apart and realigned, seed 2 aligned,
+       seeds 3, 4, 5 and 8 without pilot lock within 6,000 cycles
    * - P = 32, 500 ppm, ``MU_CMA_SHIFT`` 11
      - 1 to 4
      - aligned
    * - P = 96, lane skews 9, 5, 8 and 6, reset values
-     - 1 to 5
-     - aligned, largest taps one tap off the centre
+     - 1 to 12
+     - aligned, largest taps at most one tap off the centre
+   * - P = 96, 500 ppm, reset values
+     - 1 to 3
+     - aligned
    * - P = 96, 500 ppm, ``MU_CMA_SHIFT`` 11
      - 1, 2
      - no lock within 4,000 cycles
