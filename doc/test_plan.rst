@@ -462,7 +462,7 @@ them is the case of ``sim-top_xy_reach``.
      - 1 to 4
      - aligned
    * - P = 96, lane skews 9, 5, 8 and 6, reset values
-     - 1 to 12
+     - 1 to 24
      - aligned, largest taps at most one tap off the centre
    * - P = 96, 500 ppm, reset values
      - 1 to 3
