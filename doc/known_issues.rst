@@ -256,6 +256,13 @@ Timing recovery
 Other units
 -----------
 
+- Two start-ups of the small build that ``make xy-sweep`` ran did not reach
+  both pilot locks within 6,000 cycles, with the equalizer in DD-LMS and its
+  taps centred: lane skews of 31, 0, 24 and 7 samples compensated through
+  ``FE_DESKEW`` (2 of 6 seeds lock one pilot search only, ``XY_SKEW=31,0,24,7``)
+  and ``EQ_CTRL.MU_CMA_SHIFT`` 10 at 500 ppm (4 of 8 seeds lock neither,
+  ``XY_MU_CMA=10 XY_PPM=500``). Both happen before and after the realignment
+  reach grew, and their cause has not been found.
 - The Y re-seed test of the equalizers correlates the two outputs at lags of
   up to 3 symbols (15 taps) and 16 symbols (FD), while a filter that settles
   off its centre tap leaves the outputs up to 7 (15 taps) or 32 (FD) symbols
