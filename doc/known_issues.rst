@@ -310,12 +310,12 @@ Synthesis and layout
   SYNTH_PERIOD=2750``). Aimed at the clock itself it misses by 317 ps on a
   carry chain of about 50 full adders from the frequency into the phase
   register. ``make synth`` builds both builds' svl_cpr rows for 2,750 ps.
-- svl_foe misses the clock by the report slack, by 42.7 ps at P = 32 on the
-  adder of the smoothed-estimate difference (``make synth-unit UNIT=svl_foe
-  P=32``) and by 93.4 ps at P = 96 on the differential products
-  (``make synth-part P=96 RUN=svl_foe``). Both meet the layout estimate, and
-  the layout at P = 8 meets setup at both corners. The misses were already
-  there before the estimate was held to one turn (Synthesis and timing).
+- svl_foe meets the clock only when synthesis aims at 2,750 ps (+119.1 ps
+  at P = 32, ``make synth-unit UNIT=svl_foe P=32 SYNTH_PERIOD=2750``, and
+  +124.6 ps at P = 96, ``make synth-part P=96 RUN=svl_foe``). Aimed at the
+  clock itself it misses by 42.7 ps at P = 32 on the adder of the estimate
+  difference and by 93.4 ps at P = 96 on the differential products. ``make
+  synth`` builds both builds' svl_foe rows for 2,750 ps.
 - ``make boundary-check`` covers every unit of the small build and
   ``svl_regs`` at P = 96, not ``svl_fdeq`` nor the other units at P = 96. It
   finds a path that crosses a unit from an input port to an output port, and
@@ -328,7 +328,7 @@ Synthesis and layout
   ran out of memory. Its parts meet the clock at 2,750 ps (``make synth
   P=96``).
 - The whole design has not been synthesized as one run. At P = 96 the
-  bottom-up build meets the clock on every row but svl_foe, with 22,087,125
+  bottom-up build meets the clock on every row, with 22,082,020
   cells and 208 macros (``make synth P=96``). Most of its rows were synthesized before
   the last logic change to ``svl_pkg``, which only the carrier recovery reads, and
   were not run again. The svl_tloop row predates the acquisition time-out,

@@ -139,11 +139,13 @@ and inputs due at 0.6 of the period.
 Settings
 --------
 
-- ``svl_cpr`` is built for a period of 2,750 ps (``SYNTH_PERIOD=2750``, and
-  the seventh field of its rows in the plan) and still timed against the
-  3,125 ps clock. Synthesis builds for the clock by its own estimate of the
-  layout and gives all spare time to area, which in this unit leaves long
-  ripple chains that its own report then times late. The option only
+- ``svl_cpr`` and ``svl_foe`` are built for a period of 2,750 ps
+  (``SYNTH_PERIOD=2750``, and the seventh field of their rows in the plan)
+  and still timed against the 3,125 ps clock. Synthesis builds for the clock
+  by its own estimate of the layout and gives all spare time to area, which
+  in these units leaves long ripple chains that its own report then times
+  late (the frequency into the phase register of ``svl_cpr``, the estimate
+  difference and the window sums of ``svl_foe``). The option only
   shortens the period that synthesis aims at. The constraints and reports
   are those of every other unit.
 - The RAM wrapper ``svl_ram_1r1w`` builds an array of up to 4,096 bits from
@@ -179,7 +181,7 @@ Small build
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
    ``svl_eq``          0275699 3,020,246 345,820   +257.7 +110.6 tap register into a filter product
-   ``svl_foe``         8b9afab 355,278   34,747    -42.7  +72.3  input valid into the estimate difference
+   ``svl_foe``         8b9afab 353,322   34,747    +119.1 +10.8  input copy into a differential product
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       3349805 107,010   37,158    +299.6 +387.6 search into the found flag
    ``svl_demap``       77a7602 189,202   20,273    +12.4  +0.3   leaky noise average
@@ -188,9 +190,10 @@ Small build
    ``svl_top`` glue    5a71f30 45        15        +2922  +267   reset synchronizer into a unit copy
    =================== ======= ========= ========= ====== ====== =========================================
 
-Slacks are in picoseconds. ``svl_cpr`` is built for 2,750 ps
-(``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``). The rows add up to
-8,649,328 cells, 1,318,998 of them registers, and 74 register file macros
+Slacks are in picoseconds. ``svl_cpr`` and ``svl_foe`` are built for
+2,750 ps (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``, and the
+same for ``svl_foe``). The rows add up to
+8,647,372 cells, 1,318,998 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -207,9 +210,8 @@ registers, and +280.9 ps report slack (+305.5 ps estimate) from the search
 into the found offset. None of its 20 worst ends is in the realignment. It
 was not synthesized at P = 96.
 
-Every unit but ``svl_foe`` meets the clock by the report slack, ``svl_cpr``
-only when built for 2,750 ps. The miss of ``svl_foe`` is described under
-Misses and gaps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
+Every unit meets the clock by the report slack, ``svl_cpr`` and ``svl_foe``
+only when built for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run (41 ps
 on ``7ed4991``), so its margin is small in either build. The next end of the
 same average has 97 ps. The worst path of ``svl_fe`` starts at its
@@ -238,7 +240,7 @@ Large build
    ``svl_eq.grad``      2     783,892    108,072   0      117,034   +513   +666   gradient product
    ``svl_eq.stat``      1     29,501     5,717     0      4,420     +999   +1303  input square
    ``svl_eq``           1     170,160    51,195    103    51,105    +406   +4     tap step of the adaptation
-   ``svl_foe``          1     1,047,881  100,076   0      146,186   -93.4  +8.1   differential product of the estimate
+   ``svl_foe``          1     1,042,776  100,076   0      146,046   +124.6 +81.3  estimate difference
    ``svl_cpr.vv``       2     605,914    129,066   0      97,873    +132   +23    fourth power of the symbols
    ``svl_cpr.dpll``     2     322,389    54,734    0      47,180    +138   +26    integral step into the block-start phase
    ``svl_cpr.rotate``   2     360,126    76,720    0      56,810    +528   +9     table input into a rotation product
@@ -248,22 +250,22 @@ Large build
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,087,125 3,258,405 208    3,350,572 -93.4
+   total                      22,082,020 3,258,405 208    3,350,432 +29
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
-each instance. The four ``svl_cpr`` rows are built for 2,750 ps. The rows of
+each instance. The four ``svl_cpr`` rows and ``svl_foe`` are built for 2,750 ps. The rows of
 ``svl_regs`` and the glue ran on ``5a71f30``, ``svl_mon`` on ``5b38adc``,
 those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
 (``make synth-unit UNIT=svl_demap P=96``, the same run as its row),
-``svl_foe`` on ``8b9afab``, ``svl_pilot`` on ``3349805`` (``make synth-unit
+``svl_foe`` on ``8b9afab`` (``make synth-part P=96 RUN=svl_foe``, built for
+2,750 ps by its row), ``svl_pilot`` on ``3349805`` (``make synth-unit
 UNIT=svl_pilot P=96``, also the same run) and every other row on ``807081d``.
 The ``svl_cpr`` row predates the change that gives its sub-modules the tag
 pipeline from its registers, and the ``svl_cd`` and ``svl_eq`` rows predate
 the port pairs, which give their coefficient and tap ports tighter budgets.
 
-Every row but ``svl_foe`` meets the clock by the report slack (Misses and
-gaps). The tightest of the others is the equalizer's filter lane group
+Every row meets the clock by the report slack. The tightest is the equalizer's filter lane group
 (+29 ps). The output register of ``svl_pilot`` selects among eight shifts of
 each input within the same latency, and none of its paths is among the
 unit's 20 worst ends, the last of which has +242.9 ps. ``svl_demap`` missed
@@ -329,21 +331,15 @@ Misses and gaps
   gives 1,288,879 cells (149,617 registers) and +39.2 ps report slack
   (+179.6 ps estimate) on the estimator's sample copies into the product
   stage.
-- ``svl_foe`` misses the clock by the report slack at both builds and meets
-  it by the estimate. At P = 32 (``make synth-unit UNIT=svl_foe P=32`` on
-  ``8b9afab``) the report slack is -42.7 ps (+72.3 ps estimate), from the
-  input valid register through the hold decision into the 32-bit adder of
-  the estimate difference, which synthesis built as a ripple chain of about
-  30 full adders. At P = 96 (``make synth-part P=96 RUN=svl_foe``) it is
-  -93.4 ps (+8.1 ps estimate), on the differential products of the first
-  estimate stage. The same two runs on ``30cc836``, before the estimate was
-  held to one turn, gave -54.5 ps on the table lookup of the derotation
-  (+17.0 ps on the difference) and -134.8 ps on a differential product
-  (-123.8 ps on the difference), so both misses predate the one-turn
-  estimate. A separate copy of the valid bit for the smoothing stage gave
-  -100.1 ps at P = 32, from the smoothing shift into the same adder, and was
-  not kept.
-  The layout at P = 8 meets setup with +481.3 ps (Layout and netlist checks).
+- ``svl_foe`` built for the clock itself misses by the report slack, by
+  42.7 ps at P = 32 from the input valid register through the hold decision
+  into the 32-bit adder of the estimate difference, and by 93.4 ps at P = 96
+  on the differential products (both on ``8b9afab``, and -54.5 and -134.8 ps
+  on the tree before the estimate was held to one turn). Two restructures of
+  those paths within the same latency moved the miss into the window sums and
+  made it worse (-133.7 and -165.2 ps at P = 32, -234.6 and -186.5 ps at
+  P = 96), and were not kept. Built
+  for 2,900 ps it gave -6.3 ps at P = 32 and +108.9 ps at P = 96.
 - Every figure here but those of ``svl_demap``, ``svl_foe``, ``svl_pilot``
   and the FD equalizer's engine and taps predates the last logic change to ``svl_pkg``,
   which widened the sideband and configuration structures, and none of the

@@ -14,8 +14,7 @@ penalty at the stated gains, the RMS timing error after one large-build
 relock, a passing layout of `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` as
 whole units, the equivalence proof of three routed blocks, and a top-level
 test and reset check on a whole-design netlist. `svl_cpr` meets the clock
-only when synthesis aims at 2,750 ps, and `svl_foe` misses it by the
-synthesis report at both builds while its layout meets it. These misses and the verification gaps are listed
+only when synthesis aims at 2,750 ps, as does `svl_foe`. These misses and the verification gaps are listed
 under Known issues with their best figures.
 
 The frequency-domain equalizer and the determinant form of the timing
@@ -112,8 +111,8 @@ checks](doc/layout.rst) the sign-off runs.
 | line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.0% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
-| synthesis at the slow corner, small build, unit by unit | every unit but `svl_foe` (-42.7 ps, missed) meets 3,125 ps, worst of the others +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps only when built for 2,750 ps (-317 ps built for the clock on an earlier commit) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
-| synthesis at the slow corner, large build, bottom-up | every row but `svl_foe` (-93.4 ps, missed) meets 3,125 ps, worst of the others +29 ps, 22,087,125 cells and 208 macros | no negative slack | `synth P=96` |
+| synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps and `svl_foe` +119.1 ps only when built for 2,750 ps (built for the clock, -317 ps on an earlier commit and -42.7 ps) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
+| synthesis at the slow corner, large build, bottom-up | every row meets 3,125 ps (`svl_cpr` and `svl_foe` built for 2,750 ps), worst +29 ps, 22,082,020 cells and 208 macros | no negative slack | `synth P=96` |
 | layout at P = 32, WC and BC | every block routed with 0 DRC and no negative slack, but `svl_fe`, `svl_cd`, `svl_eq` and `svl_cpr` only by their sub-modules (missed) | every net routed, no DRC violation, no negative slack | `pnr` |
 | paths across unit boundaries, small build and `svl_regs` at P = 96 | none but the budgeted port pairs, which meet; every unit reset pin and carrier-recovery tag pin from a register | none unbudgeted | `boundary-check` |
 | routed netlist equal to its RTL | every block but `svl_eq_fir`, `svl_cpr_vv` and `svl_cpr_dpll` (no answer, missed) | every routed netlist | `pnr`, `pnr-equiv-steps` |
