@@ -7,7 +7,8 @@ faults they could show. A second pass over the plan added the cases from R13
 on, a review of the CPR's frequency-aided pull-in added R19 to R21, and a
 review of its integral path and aid gate added R22 to R25, and a review of the
 frequency-domain equalizer and the determinant form of the timing detector
-added R26 to R30. Each
+added R26 to R30. Two faults found in the laid-out design added R31 and
+R32. Each
 row gives the failing case, its severity, the fix and the test or run that
 covers it. A case marked open has no passing test today and is listed in the
 known issues.
@@ -390,3 +391,39 @@ known issues.
        U = 32, every bank the transform of its own update, bit-exact with
        the model) and the engine's assertion that no two passes issue in one
        step; the U_LOG2 limit in ``make sim-regs_fd``
+   * - R31
+     - Carrier offset of +(1/8 - 0.002)/T at 12 dB. The fourth-power angle is
+       0.492 turn, and the acquisition window can read it just past +pi. The
+       smoothed estimate then follows the later windows from the far side and
+       settles at -0.508 turn, since it was never brought back into one turn,
+       so dw is -0.127/T. The derotation leaves a quarter turn per symbol,
+       which the fourth power, the DPLL and pilots spaced by a multiple of 4
+       cannot see, and three data symbols of four are wrong with every lock
+       and status set.
+     - high
+     - The estimate is 32 bits and wraps within one turn with every add, so
+       dw stays within +/-1/(8T), where every offset of the range maps to
+       itself.
+     - ``test_wrap`` in ``make sim-foe`` and ``make sim-foe96`` (window
+       angles across +/-pi, bit-exact); ``make sim-top_foe_edge`` (seeds that
+       failed before, both signs, 10 dB, decisions and ``SNAP_FOE``);
+       ``make sim-top_foe_edge96`` and ``make foe-edge-sweep`` (long)
+   * - R32
+     - A 15-tap X filter that settles off its centre tap, for example after a
+       relock on blocks that still carry the old deskew. The
+       conjugate-reversed Y seed mirrors it, so the outputs leave up to 7
+       symbols apart, and ``svl_pilot`` realigned only 1 or 2. The pilots of
+       one time then leave on different lanes, and a swapped pair is never
+       exchanged. The centroid feedback moves the phase by at most half a
+       symbol, so nothing holds the filter at the centre.
+     - high
+     - The realignment reaches 7 symbols in the 15-tap builds, every distance
+       the filters can give, and 15 in the FD builds, the most the pilot
+       grids can tell at S = 32. The FD builds' rest and the re-seed
+       correlation's lags are open (known issues).
+     - ``test_skew_reach`` and ``test_skew_beyond_reach`` in
+       ``make sim-pilot_sync`` and ``make sim-pilot_sync96``;
+       ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (1 to 15
+       realigned, 16 left apart); ``make sim-top_xy_reach`` (a start-up
+       that leaves X and Y three symbols apart); ``test_top_fd_skew_reach``
+       in ``make sim-top_fd``; ``make xy-sweep`` (long)
