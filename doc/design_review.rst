@@ -419,8 +419,8 @@ known issues.
      - high
      - The realignment reaches 7 symbols in the 15-tap builds, every distance
        the filters can give, and 15 in the FD builds, the most the pilot
-       grids can tell at S = 32. The FD builds' rest and the re-seed
-       correlation's lags are open (known issues).
+       grids can tell at S = 32. Distances beyond 15 in the FD builds and
+       the lags of the re-seed correlation are open (known issues).
      - ``test_skew_reach`` and ``test_skew_beyond_reach`` in
        ``make sim-pilot_sync`` and ``make sim-pilot_sync96``;
        ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (1 to 15
