@@ -149,6 +149,27 @@ of T/4, an offset of 0.001/T with the estimator on, and Wiener phase noise of
 2e-5/T (QPSK) or 5e-6/T (16QAM). Errors are counted on data symbols of both
 polarizations only.
 
+The offset-edge tests check the last point of the ``SNAP_FOE`` accuracy row
+(Interface, Monitor accuracy) on the decisions as well. Every register keeps
+its reset value, so the estimator runs with ``FOE_CTRL`` at reset and the
+pilots are 64 symbols apart. The channel is DP-QPSK with pilots, RRC 0.2 at
+two samples per symbol, no dispersion, a random rotation, Wiener phase noise
+of 2e-6/T and 32 codes RMS per lane. The far end is 100 to 500 ppm slow and
+the carrier starts at a random phase, both drawn from the seed. Each output
+polarization is aligned on its pilots, which repeat every 511 pilots, and the
+data then pick the candidate whose quadrant turns are constant or advance by
+a quarter turn per symbol. The alignment therefore holds when the estimate
+sits on its quarter-turn alias, which leaves every pilot right and three data
+symbols in four wrong.
+
+The symbol error ratio bound is that of ideal coherent QPSK at 9 dB
+(``2Q - Q^2`` with ``Q = Q(sqrt(Es/N0))``), 4.8e-3 against 1.6e-3 at 10 dB.
+The 1 dB allowance is about twice the chain's penalty at BER 1e-3 (10.36 dB
+against 9.8 dB, ``make ber-sweep``), and the alias gives 0.75. The
+progression share is the largest share of data symbols whose quadrant turn
+equals a constant plus or minus the symbol index, modulo 4. Right data give
+about 0.25, the alias 1.0, and the bound is 0.5.
+
 Top-level tests
 ---------------
 
@@ -369,6 +390,16 @@ Top-level tests
        commit, which is made while the input is still noise. ``STATUS.LOS``
        stays low, pilot lock appears within 6,000 cycles of the far end, and
        600 clocks then equal the transmitted bits.
+   * - ``sim-top_foe_edge``, ``sim-top_foe_edge96`` (long)
+     - ``test_top_foe_edge_positive``, ``_negative``
+     - QPSK at +(1/8 - 0.002)/T and -(1/8 - 0.002)/T and 10 dB from a reset
+       of four cycles, with no register written, on the channel described
+       below. Lock within 6,000 cycles, then from 1,000 cycles after lock to
+       cycle 8,000: ``SNAP_FOE`` within 0.003/T of the offset at every read
+       (every 500 cycles), pilot lock in every beat, and on each
+       polarization a symbol error ratio of at most 4.8e-3 with no
+       quarter-turn progression. The seeds are in
+       ``dv/tests/cases/top_foe_edge.json``.
    * - ``sim-top_pn_burst``, ``sim-top_pn_burst96``
      - ``test_top_pn_burst_qpsk``, ``test_top_pn_burst_16qam``,
        ``test_top_pn_burst_qpsk_large``
@@ -540,7 +571,11 @@ run in both builds, the large one as ``NAME96``.
      - ``test_foe``
      - States, windows, manual step, restart and commits against the model,
        offsets across +/-1/(8T) with frequency jitter, idle invariance and a
-       reset while tracking.
+       reset while tracking. ``test_wrap`` swings the offset by +/-0.002/T
+       around +0.1245/T and -0.1245/T, so the window angles cross +/-pi and
+       the estimate must follow them across and back within one turn. The
+       test first shows on the model alone that a 34-bit estimate without
+       the wrap gives a different ``dw`` in at least 10 blocks at each sign.
    * - ``sim-foe_offset``, ``sim-foe_offset96``
      - ``test_foe_offset``
      - The estimate at +/-(1/8 - 0.002)/T, 0.05/T and 0 at 12 dB with jitter,
@@ -649,6 +684,12 @@ These run outside CI, on the bit-true model unless stated.
      - the monitor readings against the channel and their bounds
    * - ``pn-burst-pick``
      - burst positions with the carrier turn of each
+   * - ``foe-edge-sweep``
+     - ``sim-top_foe_edge_sweep`` on seeds 1 to 16 and
+       ``sim-top_foe_edge_sweep96`` on seeds 1 to 8, on the RTL, each seed and
+       sign a test of its own with the checks of ``sim-top_foe_edge``.
+       ``FOE_EDGE_SEEDS`` picks other seeds (``3,5`` or ``9-16``), and every
+       run adds a line to ``foe_edge_runs.jsonl`` beside its results file
 
 Frequency-domain equalizer builds
 ---------------------------------
