@@ -164,6 +164,7 @@ async def run_edge(dut, p, seed, sign, snr_db=SNR_DB, run_cycles=RUN_CYCLES):
         await env.clocks(FOE_POLL)
         snap = await lock_snapshot(env)
         readings.append(signed16(snap[regs.SNAP_FOE] & 0xFFFF) / 65536)
+    assert readings, f"lock at cycle {locked} leaves no SNAP_FOE reading before cycle {run_cycles}"
     beats = env.collect()[start:]
     lock = pilot_lock_bits(env, beats)
     log.info("SNAP_FOE %.5f to %.5f cycles per symbol over %d readings, %d beats judged, pilot lock low in %d",
