@@ -393,8 +393,8 @@ Top-level tests
    * - ``sim-top_foe_edge``, ``sim-top_foe_edge96`` (long)
      - ``test_top_foe_edge_positive``, ``_negative``
      - QPSK at +(1/8 - 0.002)/T and -(1/8 - 0.002)/T and 10 dB from a reset
-       of four cycles, with no register written, on the channel described
-       below. Lock within 6,000 cycles, then from 1,000 cycles after lock to
+       of four cycles, with no register written, on the offset-edge channel
+       (Top-level set-up). Lock within 6,000 cycles, then from 1,000 cycles after lock to
        cycle 8,000: ``SNAP_FOE`` within 0.003/T of the offset at every read
        (every 500 cycles), pilot lock in every beat, and on each
        polarization a symbol error ratio of at most 4.8e-3 with no
@@ -433,6 +433,42 @@ Top-level tests
      - ``sw/svl_regs.h`` compiled against the register map: offsets, control,
        status and interrupt bits, field macros, and each write field written
        to the RTL and read back.
+
+The offset-edge seeds were found by ``make foe-edge-sweep`` on the RTL with
+the 34-bit estimate, before the estimate was held within one turn. Every
+failing run shows the quarter-turn alias: ``SNAP_FOE`` 0.25/T from the
+offset with the opposite sign, a symbol error ratio of 0.75 on both
+polarizations, a progression share of 1.00 and every pilot lock held. Every
+passing run stayed within 0.0020/T in ``SNAP_FOE`` and between 2.0e-3 and
+3.3e-3 in symbol error ratio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - offset
+     - seeds run
+     - failing with the 34-bit estimate
+   * - ``sim-top_foe_edge_sweep``
+     - +(1/8 - 0.002)/T
+     - 1 to 16
+     - 4, 10 and 16
+   * - ``sim-top_foe_edge_sweep``
+     - -(1/8 - 0.002)/T
+     - 1 to 16
+     - 3, 4 and 5
+   * - ``sim-top_foe_edge_sweep96``
+     - +(1/8 - 0.002)/T
+     - 1 to 4
+     - none
+   * - ``sim-top_foe_edge_sweep96``
+     - -(1/8 - 0.002)/T
+     - 1 to 4
+     - 3
+
+Seeds 5 to 8 of the large build were not run. ``sim-top_foe_edge`` takes
+seed 4 (positive) and seed 5 (negative), and ``sim-top_foe_edge96`` seed 3
+at both signs. With the one-turn estimate RESULTS_AFTER
 
 Unit tests
 ----------

@@ -6,11 +6,14 @@ import cocotb
 from foe_edge import faults, run_edge, sweep_seeds
 from tb.scenario import top_p
 
+# One line per run beside the results file, for the sweep's table; a new run starts it afresh
+RUNS = os.path.join(os.path.dirname(os.environ.get("COCOTB_RESULTS_FILE", "./results.xml")), "foe_edge_runs.jsonl")
+if os.path.exists(RUNS):
+    os.remove(RUNS)
+
 
 def record(result, found):
-    """One line per run beside the results file, for the sweep's table."""
-    folder = os.path.dirname(os.environ.get("COCOTB_RESULTS_FILE", "./results.xml"))
-    with open(os.path.join(folder, "foe_edge_runs.jsonl"), "a") as f:
+    with open(RUNS, "a") as f:
         f.write(json.dumps(dict(result, faults=found), default=float) + "\n")
 
 
