@@ -468,7 +468,31 @@ passing run stayed within 0.0020/T in ``SNAP_FOE`` and between 2.0e-3 and
 
 Seeds 5 to 8 of the large build were not run. ``sim-top_foe_edge`` takes
 seed 4 (positive) and seed 5 (negative), and ``sim-top_foe_edge96`` seed 3
-at both signs. With the one-turn estimate RESULTS_AFTER
+at both signs. With the one-turn estimate the results are these. The sweep
+was not run again in full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+     - CPU time
+   * - ``sim-top_foe_edge``
+     - 2 of 2 pass. ``SNAP_FOE`` within 0.0011/T, symbol error ratio 2.6e-3
+       to 2.9e-3
+     - 304 s
+   * - ``sim-top_foe_edge96``
+     - 2 of 2 pass. ``SNAP_FOE`` within 0.0008/T, symbol error ratio 2.1e-3
+       to 2.8e-3
+     - 817 s
+   * - ``sim-top_foe_edge_sweep`` with ``FOE_EDGE_SEEDS=3,4,5,10,16``
+     - 10 of 10 pass, the six runs that failed with the 34-bit estimate
+       among them. Symbol error ratio 2.4e-3 to 3.1e-3
+     - 1,343 s
+   * - ``sim-foe``, ``sim-foe96``
+     - 5 of 5 pass in each build. ``test_wrap`` failed in both builds with
+       the 34-bit estimate, first at the block of cycle 53 (P = 32)
+     - 7 s, 7 s
 
 Unit tests
 ----------
