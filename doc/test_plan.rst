@@ -459,14 +459,14 @@ passing run stayed within 0.0020/T in ``SNAP_FOE`` and between 2.0e-3 and
      - 3, 4 and 5
    * - ``sim-top_foe_edge_sweep96``
      - +(1/8 - 0.002)/T
-     - 1 to 4
+     - 1 to 6
      - none
    * - ``sim-top_foe_edge_sweep96``
      - -(1/8 - 0.002)/T
-     - 1 to 4
+     - 1 to 6
      - 3
 
-Seeds 5 to 8 of the large build were not run. ``sim-top_foe_edge`` takes
+Seeds 7 and 8 of the large build were not run. ``sim-top_foe_edge`` takes
 seed 4 (positive) and seed 5 (negative), and ``sim-top_foe_edge96`` seed 3
 at both signs. With the one-turn estimate the results are these. The sweep
 was not run again in full.
