@@ -440,7 +440,7 @@ failing run shows the quarter-turn alias: ``SNAP_FOE`` 0.25/T from the
 offset with the opposite sign, a symbol error ratio of 0.75 on both
 polarizations, a progression share of 1.00 and every pilot lock held. Every
 passing run stayed within 0.0020/T in ``SNAP_FOE`` and between 2.0e-3 and
-3.3e-3 in symbol error ratio.
+3.2e-3 in symbol error ratio.
 
 .. list-table::
    :header-rows: 1
