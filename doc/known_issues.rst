@@ -360,6 +360,11 @@ Synthesis and layout
 Verification gaps
 -----------------
 
+- At 10 dB from reset the chain locked 1,706 to 6,126 cycles after reset in
+  the offset-edge sweep (``make foe-edge-sweep``), and ``sim-top_foe_edge``
+  polls for lock up to cycle 6,000. A seed that locks later fails that test
+  on its lock time, not on the estimate. No target bounds the lock time of
+  the whole chain.
 - CI time. The requirement of this round is at most 10,000 s of CPU for the
   whole ``.ci/run``. The release test set took about 10,600 s, the shared
   compiler cache and grouped unit models of the Verilator builds saved about
