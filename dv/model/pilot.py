@@ -67,7 +67,8 @@ def lat_pilot(p, eq_fd=False):
 
 
 def reach(eq_fd):
-    """Symbols by which X and Y are realigned: the 15-tap filters settle up to 7 apart, the FD ones up to 15."""
+    """Symbols by which X and Y are realigned: every distance of the 15-tap filters, and in the FD builds the
+    largest that the pilot grids tell apart at the smallest spacing."""
     return 15 if eq_fd else 7
 
 
