@@ -101,7 +101,7 @@ Assertions add no line or branch points, so no exclusion is needed for them.
 Results
 -------
 
-In the CI run of ``d1e946f`` (``make ci``), ``make coverage-report`` gave
+In the CI run of ``1e51415`` (``make ci``), ``make coverage-report`` gave
 98.9% of lines and 97.0% of branch arms over the runs of ``COV_TESTS``
 (97.8% of branch arms on the release tree, before the FD equalizer joined the
 set), both above the 90% target, and every bin of every cover point of the test plan was

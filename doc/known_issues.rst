@@ -370,8 +370,9 @@ Verification gaps
   compiler cache and grouped unit models of the Verilator builds saved about
   330 s, and the tests of the FD builds and the determinant form add about
   2,000 s (their CI targets, ``fdeq`` in the coverage set and nine mutant
-  rows), so the run is over the budget: 11,412 s on ``d1e946f`` (27:07 on 8
-  cores, ``.ci/run``). Moving runs out of CI was not done,
+  rows), and the offset-edge and X/Y reach tests about 500 s more, so the
+  run is over the budget: 12,054 s on ``1e51415`` (28:31 on 8 cores,
+  ``.ci/run``). Moving runs out of CI was not done,
   because every test of the released builds stays in the CI set.
 
 - The 20-seed 45 degree start runs on the model in CI with three seeds on

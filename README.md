@@ -60,9 +60,9 @@ packages of `dv/requirements.txt` first. A single test runs as `make sim-NAME`
 or, on Verilator, `make sim-verilator-NAME`, and `make test-verilator` runs
 every test on Verilator. A test listed in `dv/known_failures.txt` fails CI
 unless it fails with the message its entry gives. `.ci/run` from a clean
-clone, with an empty environment but PATH, on 8 cores, passed in 27:07 with
-409 test results passed and 8 known failures, and its processes used 11,412 s
-of CPU time (commit `d1e946f`).
+clone, with an empty environment but PATH, on 8 cores, passed in 28:31 with
+421 test results passed and 8 known failures, and its processes used 12,054 s
+of CPU time (commit `1e51415`).
 
 Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `cpr-jitter`, `cpr-aid`, `cpr-reach`, `cpr-gate`, `cpr-step`, `cpr-gate-qam`,
