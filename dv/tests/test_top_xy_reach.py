@@ -13,6 +13,7 @@ from tb.check import find_alignment
 from tb.scenario import check_qpsk_stream, locked_snapshot, top_p
 from tb.top_env import TopEnv, field_bit
 from test_top_fd import check_aligned
+from test_top_offset import signed16
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "xy_reach.json")
 SPACING = 64
@@ -98,10 +99,6 @@ def input_positions(blocks, chan_out, p):
 
 
 # TAPS
-def signed16(value):
-    return value - (1 << 16) if value >> 15 else value
-
-
 async def main_taps(env):
     """Filter and index of the largest tap feeding each output, such as "xy 4"."""
     await env.write(regs.CTRL, regs.TAP_SNAPSHOT)
