@@ -94,15 +94,20 @@ class FoeModel:
         self.window = None
         self.dw_est_value = 0
 
+    @staticmethod
+    def _hold(est):
+        """The estimate within one turn."""
+        return wrap_signed(est, 32)
+
     def _apply_events(self, index):
         self.pending.sort(key=lambda ev: ev[0])
         while self.pending and self.pending[0][0] <= index:
             _, kind, angle, shift, _ = self.pending.pop(0)
             if kind == "load":
-                self.est = wrap_signed(angle << 16, 32)
+                self.est = self._hold(angle << 16)
             elif kind == "update":
                 diff = wrap_signed((angle << 16) - self.est, 32)
-                self.est = wrap_signed(self.est + int(rnd(diff, shift)), 32)
+                self.est = self._hold(self.est + int(rnd(diff, shift)))
             elif kind == "clear":
                 self.est = 0
             self.dw_est_value = int(rnd(self.est, 18)) % (1 << 16)

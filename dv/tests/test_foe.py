@@ -2,7 +2,6 @@ import cocotb
 import numpy as np
 
 from model import chain, foe
-from model.fixed import rnd
 from tb.bus import (pack_cplx, pack_struct, pkg_structs, run_cycles, start_clock_reset, unpack_cplx,
                     unpack_struct)
 
@@ -117,18 +116,9 @@ def signed16(v):
 class UnwrappedFoeModel(foe.FoeModel):
     """The estimate in 34 bits, never brought back into one turn, so dw can leave +/-1/(8T)."""
 
-    def _apply_events(self, index):
-        self.pending.sort(key=lambda ev: ev[0])
-        while self.pending and self.pending[0][0] <= index:
-            _, kind, angle, shift, _ = self.pending.pop(0)
-            if kind == "load":
-                self.est = (angle << 16) % (1 << 34)
-            elif kind == "update":
-                diff = foe.wrap_signed((angle << 16) - self.est, 32)
-                self.est = (self.est + int(rnd(diff, shift))) % (1 << 34)
-            elif kind == "clear":
-                self.est = 0
-            self.dw_est_value = int(rnd(self.est, 18)) % (1 << 16)
+    @staticmethod
+    def _hold(est):
+        return est % (1 << 34)
 
 
 # TESTS
