@@ -9,9 +9,10 @@ returns a fixed time later, averaged over four valid error blocks.
 Start-up runs CMA on the X output alone until the X output passes a
 dispersion test, restarting X from a perturbed start when it does not pass in
 time. The Y filters are then seeded from the X filters and both outputs run
-CMA. If the two outputs are found to carry the same polarization, Y is seeded
-again. 16QAM then runs RDE, and both formats finish in DD-LMS when it is
-enabled.
+CMA. From then on, in every phase, the two outputs are compared at every lag
+the filters can leave between them, and if they are found to carry the same
+polarization, Y is seeded again and joint CMA starts over. 16QAM then runs
+RDE, and both formats finish in DD-LMS when it is enabled.
 
 The X-output taps also give a tap centroid that the timing loop uses to keep
 the filters centred, and software can read a snapshot of all taps.
@@ -160,29 +161,33 @@ All of them are zero after reset and restart. With ``Lx``, ``Lxy`` and
 an update in each phase does the first of these that applies:
 
 X-only CMA, with D the window dispersion and ``run' = run + 1`` if
-``D < conv_thresh`` and 0 otherwise:
+``D < conv_thresh`` and 0 otherwise (the correlation guard does not run):
 
 #. ``conv_count = 0`` and ``n >= Lx``: seed Y, go to joint CMA.
 #. ``conv_count != 0`` and ``run' >= conv_count``: seed Y, go to joint CMA.
 #. ``conv_count != 0`` and ``n >= Lx``: restart X, stay in X-only CMA.
 #. Otherwise stay, with ``run = run'``.
 
-Joint CMA, with M the window correlation:
+In the three later phases the update first takes its part in the
+correlation guard (see Correlation test), and a correlated update re-seeds:
 
-#. ``n >= Lxy``, ``corr_thresh != 0`` and ``65536 * M > 192 * corr_thresh``:
-   seed Y and ``reseeds += 1``, stay in joint CMA.
+Joint CMA:
+
+#. Correlated: seed Y and ``reseeds += 1``, stay in joint CMA.
 #. ``n >= Lxy`` and q: go to RDE.
 #. ``n >= Lxy`` and ``dd_en``: go to DD-LMS, n kept.
 #. Otherwise stay.
 
 RDE:
 
+#. Correlated: seed Y and ``reseeds += 1``, go to joint CMA.
 #. Not q: go to joint CMA, n kept.
 #. ``n >= Lrde`` and ``dd_en``: go to DD-LMS, n kept.
 #. Otherwise stay.
 
 DD-LMS:
 
+#. Correlated: seed Y and ``reseeds += 1``, go to joint CMA.
 #. ``dd_en = 0``: go to RDE if q, else to joint CMA, n kept.
 #. Otherwise stay, whatever the modulation.
 
@@ -242,8 +247,10 @@ Correlation test
 
 The correlation is taken between the quadrant decisions of the two outputs.
 With ``qr(v) = +1`` for ``v.re >= 0`` and -1 otherwise, and likewise
-``qi(v)`` for ``v.im``, every block gives for each lag d from -3 to 3 and the
-symbols j = 4 to 27
+``qi(v)`` for ``v.im``, every block gives for each lag d from -7 to 7 the
+sums over the 24 pairs ``(X_j, Y_j+d)`` whose later symbol
+``max(j, j + d)`` is 8 to 31 (j = 8 to 31 for d < 0, j = 8 - d to 31 - d for
+d >= 0)
 
 .. code-block:: text
 
@@ -251,15 +258,27 @@ symbols j = 4 to 27
    B_d = sum over j of  qi(X_j)*qr(Y_j+d) - qr(X_j)*qi(Y_j+d)
 
 which is the complex sum of ``q(X_j) * conj(q(Y_j+d))``. Each lies in
-[-48, 48]. The window sums over the four participating blocks lie in
-[-192, 192], and
+[-48, 48], and their sums over the four participating blocks of a window in
+[-192, 192]. The 15 taps leave the outputs at most 7 symbols apart, so the
+lags cover every distance between them.
+
+The correlation guard adds the window sums of eight updates. The guard count
+h (3 bits) and the guard sums ``GA_d`` and ``GB_d`` are zero after reset and
+restart, and every seed and X restart clears them. An update decided outside
+X-only CMA adds its window sums of ``A_d`` and ``B_d`` to ``GA_d`` and
+``GB_d`` and increments h. The update that brings h to 8 takes the test with
+the sums that include its own window,
 
 .. code-block:: text
 
-   M = max over d of  |sum A_d| + |sum B_d|
+   M = max over d of  |GA_d| + |GB_d|          (0 to 1536)
+   correlated:  corr_thresh != 0  and  65536 * M > 1536 * corr_thresh
 
-M is 192 when Y carries the polarization of X at a lag of up to 3 symbols,
-at any phase, and about 22 when the two are independent.
+and h and the sums are zero again after it. Other updates are not
+correlated. M is 1536 when Y carries the polarization of X at any lag of up
+to 7 symbols and any phase, with no wrong decision. For two independent
+outputs each ``GA_d`` and ``GB_d`` has a standard deviation of 39.2 and
+``|GA_d| + |GB_d|`` a mean of about 63. A frozen window (see Freeze) takes no part.
 
 Gradient and update
 -------------------
@@ -328,8 +347,8 @@ Freeze
 ------
 
 When the working configuration of a completed window has ``freeze = 1``, the
-window is discarded and nothing else happens: taps, phase, n, run, ``gen``
-and the counters are unchanged, no tap set is put in force and no centroid is
+window is discarded and nothing else happens: taps, phase, n, run, ``gen``,
+the guard and the counters are unchanged, no tap set is put in force and no centroid is
 produced. The filters keep running with the taps in force, and the next
 window starts with the next participating block.
 
@@ -441,11 +460,11 @@ and that block already uses it. The reset value is ``MOD_QPSK``.
      - passing updates in a row that end X-only CMA, 0 turns the test off
    * - ``cma_xy_updates``
      - 256
-     - joint CMA updates before the correlation test and the next phase
+     - joint CMA updates before the next phase
    * - ``corr_thresh``
      - 32768
-     - correlation above ``corr_thresh / 65536`` re-seeds Y, 0 turns the
-       test off
+     - guard correlation above ``corr_thresh / 65536`` re-seeds Y, 0 turns
+       the test off
    * - ``rde_updates``
      - 256
      - RDE updates before DD-LMS (16QAM)
@@ -454,8 +473,12 @@ For 16QAM the bring-up turns the dispersion test off with ``conv_count`` 0,
 because at the SNR of the BER setting a separated 16QAM output does not lie
 reliably below the saddle (Interface specification, Bring-up). ``conv_count``
 of 8 asks for eight windows in a row, 1024 measured symbols.
-``corr_thresh`` of 0.5 puts the limit at M = 96, six standard deviations
-above the mean of two independent outputs.
+``corr_thresh`` of 0.5 puts the limit at M = 768, about 18 standard
+deviations of a lag sum above the mean of two independent outputs, so that
+separated outputs are not re-seeded however long the link runs. With
+``corr_thresh`` 0 nothing keeps the two outputs apart after the seed; it is
+meant for links that carry the same data on both polarizations, which the
+test cannot tell from one polarization on both outputs.
 
 Errors
 ------
@@ -481,7 +504,7 @@ Status
    * - ``restarts``
      - X restarts after the time-out since reset or restart, modulo 256
    * - ``reseeds``
-     - Y seeds after the correlation test since reset or restart, modulo 256
+     - Y seeds by the correlation guard since reset or restart, modulo 256
    * - ``centroid``
      - ``centroid_o``
 

@@ -575,11 +575,34 @@ The statistics of an update come from its marked block's output symbols:
   of X symbols j = 0 to 31 and the ring of the block's ``mod`` (a copy of
   ``mod_i`` loaded when a valid block of a new epoch, or the first valid
   block after reset, leaves the unit);
-- correlation over lags d = -16 to 16 and ``J = P - 16`` symbols per lag.
-  For d = 0 to 16 the pairs are ``(X_j, Y_(j-d))`` and for d = -16 to -1 the
-  pairs are ``(Y_j, X_(j+d))``, j = 16 to P-1. ``A_d`` and ``B_d`` are the
-  ``svl_eq`` quadrant sums of these pairs and ``M = max over d of
-  |A_d| + |B_d|``. The re-seed test is ``65536 * M > 2 * J * corr_thresh``.
+- correlation over lags d = -32 to 32 and ``J = P - 16`` symbols per lag.
+  For d = 0 to 32 the pairs are ``(X_j, Y_(j-d))`` and for d = -32 to -1 the
+  pairs are ``(Y_j, X_(j+d))``, j = 16 to P-1. A negative index -i stands for
+  symbol P - i of the valid output block before the marked one, whatever its
+  taps (the signs of all-zero symbols after reset; restart does not clear
+  it). ``A_d`` and ``B_d`` are the ``svl_eq`` quadrant sums of these pairs,
+  each in [-2J, 2J]. The 65 taps leave the outputs at most 32 symbols apart,
+  so the lags cover every distance between them.
+
+The correlation guard is that of ``svl_eq`` (Correlation test) over 32
+updates instead of eight windows. The guard count h (5 bits) and the guard
+sums ``GA_d`` and ``GB_d`` are zero after reset and restart, and every change
+of the update epoch clears them at the end of its cycle, after a decision
+made in that cycle. Every update decided in pass two (not dropped, not
+frozen, of the current epoch) outside X-only CMA adds its ``A_d`` and
+``B_d`` and increments h, and the update that brings h to 32 takes the test
+with the sums that include its own block:
+
+.. code-block:: text
+
+   M = max over d of  |GA_d| + |GB_d|          (0 to 64 J)
+   correlated:  corr_thresh != 0  and  65536 * M > 64 * J * corr_thresh
+
+after which h and the sums are zero again. Other updates are not correlated.
+The phase rules of ``svl_eq`` then apply as they stand, the guard first in
+joint CMA, RDE and DD-LMS. At ``corr_thresh`` 0.5 the limit lies 16 (P = 32)
+and 36 (P = 96) standard deviations of a lag sum above zero for two
+independent outputs.
 
 The decision copy of ``cfg_fdeq_t`` and ``mod`` is loaded in slot 0 of every
 pass two from the copy that the update carries. The first load after reset is
