@@ -263,19 +263,19 @@ which is the complex sum of ``q(X_j) * conj(q(Y_j+d))``. Each lies in
 lags cover every distance between them.
 
 The correlation guard adds the window sums of eight updates. The guard count
-h (3 bits) and the guard sums ``GA_d`` and ``GB_d`` are zero after reset and
+h (0 to 7) and the guard sums ``GA_d`` and ``GB_d`` are zero after reset and
 restart, and every seed and X restart clears them. An update decided outside
 X-only CMA adds its window sums of ``A_d`` and ``B_d`` to ``GA_d`` and
-``GB_d`` and increments h. The update that brings h to 8 takes the test with
-the sums that include its own window,
+``GB_d``. The update that finds h at 7 takes the test with the sums that
+include its own window,
 
 .. code-block:: text
 
    M = max over d of  |GA_d| + |GB_d|          (0 to 1536)
    correlated:  corr_thresh != 0  and  65536 * M > 1536 * corr_thresh
 
-and h and the sums are zero again after it. Other updates are not
-correlated. M is 1536 when Y carries the polarization of X at any lag of up
+and h and the sums are zero again after it. Every other such update
+increments h and is not correlated. M is 1536 when Y carries the polarization of X at any lag of up
 to 7 symbols and any phase, with no wrong decision. For two independent
 outputs each ``GA_d`` and ``GB_d`` has a standard deviation of 39.2 and
 ``|GA_d| + |GB_d|`` a mean of about 63. A frozen window (see Freeze) takes no part.

@@ -585,20 +585,21 @@ The statistics of an update come from its marked block's output symbols:
   so the lags cover every distance between them.
 
 The correlation guard is that of ``svl_eq`` (Correlation test) over 32
-updates instead of eight windows. The guard count h (5 bits) and the guard
+updates instead of eight windows. The guard count h (0 to 31) and the guard
 sums ``GA_d`` and ``GB_d`` are zero after reset and restart, and every change
 of the update epoch clears them at the end of its cycle, after a decision
 made in that cycle. Every update decided in pass two (not dropped, not
 frozen, of the current epoch) outside X-only CMA adds its ``A_d`` and
-``B_d`` and increments h, and the update that brings h to 32 takes the test
-with the sums that include its own block:
+``B_d``. The update that finds h at 31 takes the test with the sums that
+include its own block:
 
 .. code-block:: text
 
    M = max over d of  |GA_d| + |GB_d|          (0 to 64 J)
    correlated:  corr_thresh != 0  and  65536 * M > 64 * J * corr_thresh
 
-after which h and the sums are zero again. Other updates are not correlated.
+after which h and the sums are zero again. Every other such update increments
+h and is not correlated.
 The phase rules of ``svl_eq`` then apply as they stand, the guard first in
 joint CMA, RDE and DD-LMS. At ``corr_thresh`` 0.5 the limit lies 16 (P = 32)
 and 36 (P = 96) standard deviations of a lag sum above zero for two
