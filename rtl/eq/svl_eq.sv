@@ -39,16 +39,11 @@ module svl_eq
   localparam int DL_AW = $clog2(DL_DEPTH);
   // The word of a block is written one cycle after it arrives and read DL_DELAY - 1 cycles later.
   localparam int DL_READ_AHEAD = DL_DEPTH - (DL_DELAY - 1);
-  localparam int FIR_LAT = 7;  // input port to filter output register
   localparam int FIR_SYMS = 16;  // symbols of one filter lane group
   localparam int FIR_GROUPS = P / FIR_SYMS;
   localparam int FIR_WIN = 2 * FIR_SYMS + HIST;
   localparam int OUT_PIPE = LAT_EQ - FIR_LAT;
   localparam int SIDE_PIPE = LAT_EQ - 2;
-  localparam int CTL_PIPE = 5;  // delay-line read-out to accumulation
-  localparam int STAT_LAT = 8;  // filter output to block statistics
-  localparam int ACC_AT = DL_DELAY + CTL_PIPE + 1;  // input port to accumulation
-  localparam int STAT_PIPE = ACC_AT - FIR_LAT - STAT_LAT;
 
   function automatic logic [7:0] to8(logic [SMP_W-1:0] v);
     logic signed [SMP_W-2:0] value;
@@ -157,8 +152,7 @@ module svl_eq
   );
 
   // BLOCK STATISTICS
-  blk_stat_t stat_new;
-  blk_stat_t stat_acc;
+  blk_stat_t stat_acc;  // at the accumulation with the error of its block
 
   svl_eq_stat #(
       .P(P)
@@ -167,17 +161,7 @@ module svl_eq
       .x_i   (fir_x),
       .y_i   (fir_y),
       .mod_i (mod_pipe_q[FIR_LAT-1]),
-      .stat_o(stat_new)
-  );
-
-  svl_pipe #(
-      .WIDTH($bits(blk_stat_t)),
-      .DEPTH(STAT_PIPE)
-  ) u_stat_pipe (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (stat_new),
-      .q_o   (stat_acc)
+      .stat_o(stat_acc)
   );
 
   // OUTPUT SIDEBAND
@@ -435,7 +419,6 @@ module svl_eq
   `SVL_ASSERT(a_err_valid_pairs,
               !live_q[DL_TAG_DEPTH-1] || err_side_q.valid == tag_q[DL_TAG_DEPTH-1].valid, clk_i,
               rst_ni)
-  `SVL_ASSERT_INIT(a_stat_in_time, STAT_PIPE >= 1)
   `SVL_ASSERT_KNOWN(a_side_known, side_o.valid, clk_i, rst_ni)
   `SVL_ASSERT(a_centroid_pair, centroid_y_valid == centroid_valid_o, clk_i, rst_ni)
 

@@ -22,6 +22,12 @@ package svl_eq_pkg;
   localparam int LEAD = DL_DELAY + READY_DELAY;
   localparam int SEQ_W = 7;  // valid block numbers, modulo 2 * LEAD
 
+  // PIPELINE
+  localparam int FIR_LAT = 7;  // input port to filter output register
+  localparam int CTL_PIPE = 5;  // delay-line read-out to accumulation
+  localparam int ACC_AT = DL_DELAY + CTL_PIPE + 1;  // input port to accumulation
+  localparam int STAT_AT = ACC_AT - FIR_LAT;  // filter output to block statistics
+
   // FILTERS
   localparam int FILTERS = 4;
   localparam int F_XX = 0;  // X output from the X input
@@ -61,10 +67,10 @@ package svl_eq_pkg;
   // BLOCK STATISTICS
   localparam int DISP_LANES = 32;  // X symbols 0..31
   localparam int DISP_W = 21;  // block dispersion sum
-  localparam int CORR_FIRST = 4;  // X symbols 4..27 against Y at lags -3..3
+  localparam int CORR_FIRST = 8;  // later symbols 8..31 of the pairs at lags -7..7
   localparam int CORR_LANES = 24;
-  localparam int LAGS = 7;
-  localparam int MAX_LAG = 3;
+  localparam int LAGS = 15;
+  localparam int MAX_LAG = 7;
   localparam int CORR_W = 7;  // block correlation sum, -48..48
   localparam int RING_QPSK = 1 << 19;
   localparam int RING_CMA16 = 692221;  // 13.2 * SYM_QAM_D**2

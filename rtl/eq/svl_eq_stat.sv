@@ -9,7 +9,7 @@ module svl_eq_stat
     input  sym_t      [P-1:0] x_i,
     input  sym_t      [P-1:0] y_i,
     input  mod_e              mod_i,  // modulation of the block on x_i
-    output blk_stat_t         stat_o  // eight cycles after x_i
+    output blk_stat_t         stat_o  // STAT_AT cycles after x_i
 );
 
   `include "svl_assert.svh"
@@ -19,8 +19,11 @@ module svl_eq_stat
   localparam int DIFF_W = M_W + 1;
   localparam int V_W = 12;
   localparam int A_W = 16;
-  localparam int SIGNS = DISP_LANES;
+  localparam int SIGN_FIRST = CORR_FIRST - MAX_LAG;  // earliest symbol of any pair
+  localparam int SIGNS = CORR_LANES + MAX_LAG;
   localparam int TREE_STAGES = 3;
+  localparam int STAT_LAT = 8;  // without the wait for the accumulation
+  localparam int WAIT = STAT_AT - STAT_LAT;
 
   // SQUARES AND SIGNS
   function automatic logic [SQ_W-1:0] square(logic signed [SYM_W-1:0] value);
@@ -31,31 +34,44 @@ module svl_eq_stat
 
   logic [DISP_LANES-1:0][SQ_W-1:0] sq_re_q;
   logic [DISP_LANES-1:0][SQ_W-1:0] sq_im_q;
-  logic [3:0][SIGNS-1:0] neg_xr_q;  // stages 1 to 4
-  logic [3:0][SIGNS-1:0] neg_xi_q;
-  logic [3:0][SIGNS-1:0] neg_yr_q;
-  logic [3:0][SIGNS-1:0] neg_yi_q;
+  logic [SIGNS-1:0] sign_xr_q;
+  logic [SIGNS-1:0] sign_xi_q;
+  logic [SIGNS-1:0] sign_yr_q;
+  logic [SIGNS-1:0] sign_yi_q;
   mod_e mod1_q;
   mod_e mod2_q;
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < DISP_LANES; j++) begin
-      sq_re_q[j]     <= square(x_i[j].re);
-      sq_im_q[j]     <= square(x_i[j].im);
-      neg_xr_q[0][j] <= x_i[j].re[SYM_W-1];
-      neg_xi_q[0][j] <= x_i[j].im[SYM_W-1];
-      neg_yr_q[0][j] <= y_i[j].re[SYM_W-1];
-      neg_yi_q[0][j] <= y_i[j].im[SYM_W-1];
+      sq_re_q[j] <= square(x_i[j].re);
+      sq_im_q[j] <= square(x_i[j].im);
     end
-    for (int s = 1; s < 4; s++) begin
-      neg_xr_q[s] <= neg_xr_q[s-1];
-      neg_xi_q[s] <= neg_xi_q[s-1];
-      neg_yr_q[s] <= neg_yr_q[s-1];
-      neg_yi_q[s] <= neg_yi_q[s-1];
+    for (int j = 0; j < SIGNS; j++) begin
+      sign_xr_q[j] <= x_i[SIGN_FIRST+j].re[SYM_W-1];
+      sign_xi_q[j] <= x_i[SIGN_FIRST+j].im[SYM_W-1];
+      sign_yr_q[j] <= y_i[SIGN_FIRST+j].re[SYM_W-1];
+      sign_yi_q[j] <= y_i[SIGN_FIRST+j].im[SYM_W-1];
     end
     mod1_q <= mod_i;
     mod2_q <= mod1_q;
   end
+
+  // The signs wait here rather than the finished statistics, because they are fewer bits
+  // than the fifteen lags of sums.
+  logic [SIGNS-1:0] neg_xr;
+  logic [SIGNS-1:0] neg_xi;
+  logic [SIGNS-1:0] neg_yr;
+  logic [SIGNS-1:0] neg_yi;
+
+  svl_pipe #(
+      .WIDTH(4 * SIGNS),
+      .DEPTH(WAIT + 3)
+  ) u_sign_wait (
+      .clk_i (clk_i),
+      .rst_ni(1'b1),
+      .d_i   ({sign_yi_q, sign_yr_q, sign_xi_q, sign_xr_q}),
+      .q_o   ({neg_yi, neg_yr, neg_xi, neg_xr})
+  );
 
   // DISTANCE TO THE RING
   logic [DISP_LANES-1:0][M_W-1:0] m_q;
@@ -92,6 +108,16 @@ module svl_eq_stat
   localparam int PART_W = $clog2(GROUP + 1);
   localparam int COUNT_W = $clog2(CORR_LANES + 1);
 
+  // Lag index d holds lag d - MAX_LAG. Lane l pairs the later symbol CORR_FIRST + l with the
+  // symbol that lies the lag away on the other output.
+  function automatic int x_lane(int d, int l);
+    return CORR_FIRST - SIGN_FIRST + l - ((d > MAX_LAG) ? d - MAX_LAG : 0);
+  endfunction
+
+  function automatic int y_lane(int d, int l);
+    return CORR_FIRST - SIGN_FIRST + l - ((d < MAX_LAG) ? MAX_LAG - d : 0);
+  endfunction
+
   logic [LAGS-1:0][CORR_LANES-1:0] same_rr_q;
   logic [LAGS-1:0][CORR_LANES-1:0] same_ii_q;
   logic [LAGS-1:0][CORR_LANES-1:0] same_ir_q;  // X imaginary with Y real
@@ -100,10 +126,10 @@ module svl_eq_stat
   always_ff @(posedge clk_i) begin
     for (int d = 0; d < LAGS; d++) begin
       for (int l = 0; l < CORR_LANES; l++) begin
-        same_rr_q[d][l] <= neg_xr_q[3][CORR_FIRST+l] == neg_yr_q[3][CORR_FIRST+l+d-MAX_LAG];
-        same_ii_q[d][l] <= neg_xi_q[3][CORR_FIRST+l] == neg_yi_q[3][CORR_FIRST+l+d-MAX_LAG];
-        same_ir_q[d][l] <= neg_xi_q[3][CORR_FIRST+l] == neg_yr_q[3][CORR_FIRST+l+d-MAX_LAG];
-        same_ri_q[d][l] <= neg_xr_q[3][CORR_FIRST+l] == neg_yi_q[3][CORR_FIRST+l+d-MAX_LAG];
+        same_rr_q[d][l] <= neg_xr[x_lane(d, l)] == neg_yr[y_lane(d, l)];
+        same_ii_q[d][l] <= neg_xi[x_lane(d, l)] == neg_yi[y_lane(d, l)];
+        same_ir_q[d][l] <= neg_xi[x_lane(d, l)] == neg_yr[y_lane(d, l)];
+        same_ri_q[d][l] <= neg_xr[x_lane(d, l)] == neg_yi[y_lane(d, l)];
       end
     end
   end
@@ -149,6 +175,7 @@ module svl_eq_stat
 
   // SUMS
   logic [DISP_W-1:0] disp_sum;
+  logic [DISP_W-1:0] disp_late;
 
   svl_sum_tree #(
       .N     (DISP_LANES),
@@ -162,10 +189,20 @@ module svl_eq_stat
       .sum_o(disp_sum)
   );
 
-  assign stat_o = '{disp: disp_sum, corr_a: corr_a_q, corr_b: corr_b_q};
+  svl_pipe #(
+      .WIDTH(DISP_W),
+      .DEPTH(WAIT)
+  ) u_disp_wait (
+      .clk_i (clk_i),
+      .rst_ni(1'b1),
+      .d_i   (disp_sum),
+      .q_o   (disp_late)
+  );
+
+  assign stat_o = '{disp: disp_late, corr_a: corr_a_q, corr_b: corr_b_q};
 
   `SVL_ASSERT_INIT(
       a_lanes_fit,
-      P >= DISP_LANES && CORR_FIRST + CORR_LANES + MAX_LAG <= P && CORR_FIRST >= MAX_LAG && GROUPS == 3 && GROUPS * GROUP == CORR_LANES)
+      P >= DISP_LANES && CORR_FIRST + CORR_LANES <= P && SIGN_FIRST >= 0 && WAIT >= 0 && GROUPS == 3 && GROUPS * GROUP == CORR_LANES)
 
 endmodule
