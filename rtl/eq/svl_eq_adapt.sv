@@ -32,7 +32,8 @@ module svl_eq_adapt
   localparam int SUM_W = TAP_W + 3;  // a step of more than SUM_W - 1 bits saturates any tap
   localparam int RUN_W = 8;
   localparam int DISP_SUM_W = DISP_W + 2;
-  localparam int CORR_SUM_W = CORR_W + 2;
+  localparam int GUARD_W = 12;  // eight window sums, -1536..1536
+  localparam int GUARD_COUNT_W = 3;  // wraps after eight updates
 
   function automatic logic [GRAD_W-1:0] round_shift(logic [GRAD_W-1:0] value,
                                                     logic [SHIFT_W-1:0] shift);
@@ -86,46 +87,62 @@ module svl_eq_adapt
   end
 
   // WINDOW STATISTICS
-  logic [DISP_SUM_W-1:0]                 disp_acc_q;
-  logic [      LAGS-1:0][CORR_SUM_W-1:0] corr_a_acc_q;
-  logic [      LAGS-1:0][CORR_SUM_W-1:0] corr_b_acc_q;
-  logic [DISP_SUM_W-1:0]                 disp_sum;
-  logic [      LAGS-1:0][CORR_SUM_W-1:0] corr_a_sum;
-  logic [      LAGS-1:0][CORR_SUM_W-1:0] corr_b_sum;
-  logic [          15:0]                 dispersion;
-  logic                                  converged;
-  logic                                  correlated;
+  logic [DISP_SUM_W-1:0] disp_acc_q;
+  logic [DISP_SUM_W-1:0] disp_sum;
+  logic [          15:0] dispersion;
+  logic                  converged;
+
+  assign disp_sum   = disp_acc_q + DISP_SUM_W'(blk_stat_i.disp);
+  assign dispersion = disp_sum[DISP_SUM_W-1-:16];
+  assign converged  = dispersion < cfg_now.conv_thresh;
+
+  // CORRELATION GUARD
+  // guard_*_q hold the sums of the updates since the last test. open_*_q add the blocks of the
+  // open window to them as they arrive, so the test only adds the completing block.
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_a_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_b_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] open_a_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] open_b_q;
+  logic [GUARD_COUNT_W-1:0]              guard_count_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_a_sum;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_b_sum;
+  logic [         LAGS-1:0]              corr_over;
+  logic [      GUARD_W-1:0]              corr_limit;
 
   // Sign extension is spelled out because Verilator 5.052 zero-extends a cast of $signed on an
   // element of a signed two-dimensional struct member.
-  function automatic logic [CORR_SUM_W-1:0] widen(logic [CORR_W-1:0] value);
-    return {{(CORR_SUM_W - CORR_W) {value[CORR_W-1]}}, value};
+  function automatic logic [GUARD_W-1:0] widen(logic [CORR_W-1:0] value);
+    return {{(GUARD_W - CORR_W) {value[CORR_W-1]}}, value};
   endfunction
 
-  function automatic logic [CORR_SUM_W-1:0] magnitude(logic signed [CORR_SUM_W-1:0] value);
-    return value[CORR_SUM_W-1] ? CORR_SUM_W'(-value) : CORR_SUM_W'(value);
+  function automatic logic [GUARD_W-1:0] magnitude(logic signed [GUARD_W-1:0] value);
+    return value[GUARD_W-1] ? GUARD_W'(-value) : GUARD_W'(value);
   endfunction
 
-  // M * 65536 > 192 * corr_thresh holds exactly when some lag's |A| + |B| exceeds
-  // (3 * corr_thresh) >> 10, which needs no maximum over the lags.
-  logic [CORR_SUM_W-1:0] corr_limit;
-  logic [      LAGS-1:0] corr_over;
+  // M * 65536 > 1536 * corr_thresh holds exactly when some lag's |GA| + |GB| exceeds
+  // (3 * corr_thresh) >> 7, which needs no maximum over the lags. The limit is loaded with the
+  // working configuration, so its adder stays off the path from the error sideband.
+  logic [GUARD_W-1:0] corr_limit_q;
+  logic [GUARD_W-1:0] corr_limit_in;
 
-  assign corr_limit =
-      CORR_SUM_W'((18'(cfg_now.corr_thresh) + (18'(cfg_now.corr_thresh) << 1)) >> 10);
+  assign corr_limit_in = GUARD_W'((18'(cfg_i.corr_thresh) + (18'(cfg_i.corr_thresh) << 1)) >> 7);
+  assign corr_limit = load ? corr_limit_in : corr_limit_q;
 
-  always_comb begin
-    disp_sum = disp_acc_q + DISP_SUM_W'(blk_stat_i.disp);
-    for (int d = 0; d < LAGS; d++) begin
-      corr_a_sum[d] = corr_a_acc_q[d] + widen(blk_stat_i.corr_a[d]);
-      corr_b_sum[d] = corr_b_acc_q[d] + widen(blk_stat_i.corr_b[d]);
-      corr_over[d]  = magnitude(corr_a_sum[d]) + magnitude(corr_b_sum[d]) > corr_limit;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_limit_q <= '0;
+    end else if (load) begin
+      corr_limit_q <= corr_limit_in;
     end
   end
 
-  assign dispersion = disp_sum[DISP_SUM_W-1-:16];
-  assign converged  = dispersion < cfg_now.conv_thresh;
-  assign correlated = cfg_now.corr_thresh != '0 && |corr_over;
+  always_comb begin
+    for (int d = 0; d < LAGS; d++) begin
+      guard_a_sum[d] = open_a_q[d] + widen(blk_stat_i.corr_a[d]);
+      guard_b_sum[d] = open_b_q[d] + widen(blk_stat_i.corr_b[d]);
+      corr_over[d]   = magnitude(guard_a_sum[d]) + magnitude(guard_b_sum[d]) > corr_limit;
+    end
+  end
 
   // PHASE DECISION
   // The sequence is decided in error order: acc_phase_q changes as soon as a
@@ -144,10 +161,16 @@ module svl_eq_adapt
   logic                    seed;
   logic                    restart_x;
   logic                    count_clear;
+  logic                    guard_on;  // updates take part in the guard
+  logic                    guard_test;  // the eighth of them
+  logic                    correlated;
 
   assign count_next = (count_q == '1) ? count_q : count_q + 1'b1;
   assign run_pass = !converged ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
   assign qam = mod_now == MOD_16QAM;
+  assign guard_on = acc_phase_q != PH_CMA_X;
+  assign guard_test = guard_on && guard_count_q == '1;
+  assign correlated = guard_test && cfg_now.corr_thresh != '0 && |corr_over;
 
   always_comb begin
     phase_next = acc_phase_q;
@@ -165,10 +188,10 @@ module svl_eq_adapt
         if (seed) phase_next = PH_CMA_XY;
       end
       PH_CMA_XY: begin
-        if (count_next >= cfg_now.cma_xy_updates) begin
-          if (correlated) begin
-            seed = 1'b1;
-          end else if (qam) begin
+        if (correlated) begin
+          seed = 1'b1;
+        end else if (count_next >= cfg_now.cma_xy_updates) begin
+          if (qam) begin
             phase_next = PH_RDE;
           end else if (cfg_now.dd_en) begin
             phase_next = PH_DD;
@@ -176,14 +199,22 @@ module svl_eq_adapt
         end
       end
       PH_RDE: begin
-        if (!qam) begin
+        if (correlated) begin
+          seed = 1'b1;
+          phase_next = PH_CMA_XY;
+        end else if (!qam) begin
           phase_next = PH_CMA_XY;
         end else if (count_next >= cfg_now.rde_updates && cfg_now.dd_en) begin
           phase_next = PH_DD;
         end
       end
       default: begin
-        if (!cfg_now.dd_en) phase_next = qam ? PH_RDE : PH_CMA_XY;
+        if (correlated) begin
+          seed = 1'b1;
+          phase_next = PH_CMA_XY;
+        end else if (!cfg_now.dd_en) begin
+          phase_next = qam ? PH_RDE : PH_CMA_XY;
+        end
       end
     endcase
   end
@@ -253,8 +284,43 @@ module svl_eq_adapt
         count_q     <= count_clear ? '0 : count_next;
         run_q       <= (acc_phase_q == PH_CMA_X && !seed && !restart_x) ? run_pass : '0;
         restarts_q  <= restarts_q + 8'(restart_x);
-        reseeds_q   <= reseeds_q + 8'(seed && acc_phase_q == PH_CMA_XY);
+        reseeds_q   <= reseeds_q + 8'(seed && guard_on);
       end
+    end
+  end
+
+  // GUARD SUMS
+  // A count of zero stands for zero sums, so a seed, a restart or the test clears only the
+  // count and the wide sums keep off the path of the decision. The test wraps the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_count_q <= '0;
+    end else if (restart_i) begin
+      guard_count_q <= '0;
+    end else if (update) begin
+      if (seed || restart_x) begin
+        guard_count_q <= '0;
+      end else if (guard_on) begin
+        guard_count_q <= guard_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update && guard_on) begin
+      guard_a_q <= guard_a_sum;
+      guard_b_q <= guard_b_sum;
+    end
+  end
+
+  // The first block of a window starts from the guard sums.
+  logic [LAGS-1:0][GUARD_W-1:0] open_a_base;
+  logic [LAGS-1:0][GUARD_W-1:0] open_b_base;
+
+  always_comb begin
+    for (int d = 0; d < LAGS; d++) begin
+      open_a_base[d] = (fill_q != '0) ? open_a_q[d] : (guard_count_q != '0) ? guard_a_q[d] : '0;
+      open_b_base[d] = (fill_q != '0) ? open_b_q[d] : (guard_count_q != '0) ? guard_b_q[d] : '0;
     end
   end
 
@@ -263,8 +329,8 @@ module svl_eq_adapt
     if (take) begin
       disp_acc_q <= (fill_q == '0) ? DISP_SUM_W'(blk_stat_i.disp) : disp_sum;
       for (int d = 0; d < LAGS; d++) begin
-        corr_a_acc_q[d] <= (fill_q == '0) ? widen(blk_stat_i.corr_a[d]) : corr_a_sum[d];
-        corr_b_acc_q[d] <= (fill_q == '0) ? widen(blk_stat_i.corr_b[d]) : corr_b_sum[d];
+        open_a_q[d] <= open_a_base[d] + widen(blk_stat_i.corr_a[d]);
+        open_b_q[d] <= open_b_base[d] + widen(blk_stat_i.corr_b[d]);
       end
     end
     for (int f = 0; f < FILTERS; f++) begin
