@@ -27,8 +27,10 @@ PHASE_MODE = {PHASE_X: ERR_CMA, PHASE_JOINT: ERR_CMA, PHASE_DD: ERR_DD, PHASE_RD
 MOD_QPSK, MOD_16QAM = range(2)
 RING = {MOD_QPSK: 1 << 19, MOD_16QAM: 692221}
 DISP_SYMBOLS = 32
-CORR_FIRST, CORR_LAST = 4, 27
-CORR_LAGS = range(-3, 4)
+CORR_LAST_FIRST, CORR_LAST_LAST = 8, 31  # later symbol of a pair
+CORR_LAGS = range(-7, 8)
+GUARD_UPDATES = 8
+GUARD_SCALE = 1536  # M of one polarization on both outputs over the eight windows
 RESTART_XX = 14189  # 4 cos 30 degrees
 RESTART_XY = 8192
 CENTROID_DELAY = 7  # cycle the set enters the filters to its centroid pulse
@@ -86,13 +88,18 @@ def block_dispersion(out_x, mod):
     return int(np.sum((v * v) >> 8))
 
 
+def corr_symbols(d):
+    """X symbols j of the pairs (X_j, Y_j+d) whose later symbol is 8 .. 31."""
+    return np.arange(CORR_LAST_FIRST - max(d, 0), CORR_LAST_LAST - max(d, 0) + 1)
+
+
 def block_correlation(out_x, out_y):
-    """(A_d, B_d) for every lag d of CORR_LAGS over symbols j = 4 .. 27."""
+    """(A_d, B_d) for every lag d of CORR_LAGS."""
     qxr, qxi = (np.where(np.asarray(v) >= 0, 1, -1) for v in out_x)
     qyr, qyi = (np.where(np.asarray(v) >= 0, 1, -1) for v in out_y)
-    j = np.arange(CORR_FIRST, CORR_LAST + 1)
     a, b = [], []
     for d in CORR_LAGS:
+        j = corr_symbols(d)
         a.append(int(np.sum(qxr[j] * qyr[j + d] + qxi[j] * qyi[j + d])))
         b.append(int(np.sum(qxi[j] * qyr[j + d] - qxr[j] * qyi[j + d])))
     return np.array(a, dtype=np.int64), np.array(b, dtype=np.int64)
@@ -152,6 +159,7 @@ class EqModel:
         self.filter_epoch = None
         self.snapshot = [0] * TAP_WORDS
         self.centroid_events = []  # (cycle, centroid_o from then on, pulse)
+        self.decisions = []  # phase, action and guard M (None when untested) of every update
         self.restart(-1)
 
     def restart(self, cycle):
@@ -163,6 +171,7 @@ class EqModel:
         self.restarts = 0
         self.reseeds = 0
         self.updates = 0
+        self.clear_guard()
         self.window = self._empty_window()
         self.live = {"taps": copy_taps(self.taps), "phase": PHASE_X, "gen": 0, "updates": 0}
         self.waiting = []
@@ -173,6 +182,23 @@ class EqModel:
         return {"count": 0, "sums": {name: [np.zeros(TAPS, dtype=np.int64)] * 2 for name in FILTERS},
                 "disp": 0, "corr_a": np.zeros(len(CORR_LAGS), dtype=np.int64),
                 "corr_b": np.zeros(len(CORR_LAGS), dtype=np.int64)}
+
+    def clear_guard(self):
+        self.guard_count = 0
+        self.guard_a = np.zeros(len(CORR_LAGS), dtype=np.int64)
+        self.guard_b = np.zeros(len(CORR_LAGS), dtype=np.int64)
+
+    def _guard(self, cfg):
+        """Adds the window to the guard; True for the eighth update of a correlated guard."""
+        self.guard_a = self.guard_a + self.window["corr_a"]
+        self.guard_b = self.guard_b + self.window["corr_b"]
+        self.guard_count += 1
+        if self.guard_count < GUARD_UPDATES:
+            return False
+        match = int(np.max(np.abs(self.guard_a) + np.abs(self.guard_b)))
+        self.guard_match = match
+        self.clear_guard()
+        return cfg["corr_thresh"] != 0 and 65536 * match > GUARD_SCALE * cfg["corr_thresh"]
 
     def _decide(self, cfg):
         """Next phase of an update; returns 'seed', 'restart', 'reseed' or None."""
@@ -192,11 +218,10 @@ class EqModel:
                 return "restart"
             self.run = run
             return None
+        if self._guard(cfg):
+            return "reseed"
         if self.phase == PHASE_JOINT:
             done = n >= max(cfg["cma_xy_updates"], 1)
-            match = int(np.max(np.abs(window["corr_a"]) + np.abs(window["corr_b"])))
-            if done and cfg["corr_thresh"] != 0 and 65536 * match > 192 * cfg["corr_thresh"]:
-                return "reseed"
             if done and q:
                 self.phase, self.count = PHASE_RDE, 0
             elif done and dd_en:
@@ -227,18 +252,22 @@ class EqModel:
             h[1] = sat(h[1] + rnd(g[1], shift), 16)
         self.updates = (self.updates + 1) % (1 << 16)
         self.count = min(self.count + 1, 65535)
+        before = self.phase
+        self.guard_match = None
         action = self._decide(cfg)
+        self.decisions.append({"cycle": cycle, "phase": before, "action": action, "guard": self.guard_match,
+                               "thresh": cfg["corr_thresh"]})
         self.window = self._empty_window()
         if action == "restart":
             self.restarts = (self.restarts + 1) % 256
             restart_taps(self.taps, self.restarts)
         elif action is not None:
             seed_y(self.taps)
-            if action == "seed":
-                self.phase = PHASE_JOINT
-            else:
+            self.phase = PHASE_JOINT
+            if action == "reseed":
                 self.reseeds = (self.reseeds + 1) % 256
         if action is not None:
+            self.clear_guard()
             self.gen ^= 1
             self.count = 0
             self.run = 0
