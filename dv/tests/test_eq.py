@@ -210,7 +210,7 @@ async def test_bit_true(dut):
 
 def start_up_stream(p):
     rng = np.random.default_rng(67)
-    blocks = 1200
+    blocks = 1600
     valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 8, p)
     valid[:2] = False
     stream = Stream(rng, p, blocks, valid)
@@ -219,7 +219,7 @@ def start_up_stream(p):
     # Never passing the dispersion test, so X restarts every three updates
     stream.cfg = [eq_cfg(mu_cma_shift=9, cma_x_updates=3, conv_count=3, conv_thresh=0)] * cycles
 
-    # Always passing it, then re-seeding Y on every correlation test
+    # Always passing it, then re-seeding Y at every guard test
     stream.commit(cycles * 28 // 100, mu_cma_shift=9, conv_count=2, conv_thresh=65535, cma_xy_updates=2,
                   corr_thresh=1)
 
@@ -256,6 +256,165 @@ async def test_start_up_rules(dut):
                   restarts, reseeds, pulses, int(stream.tap_snap.sum()))
     assert modes == {eq.ERR_CMA, eq.ERR_RDE, eq.ERR_DD}, "not every error mode was used"
     assert restarts >= 2 and reseeds >= 2, "time-out restarts or re-seeds not exercised"
+
+
+# CORRELATION GUARD
+def lag_samples(rng, p, lags):
+    """Gaussian X samples at RMS 128, and the Y input of block b the X input delayed by lags[b] symbols."""
+    blocks, width = len(lags), 2 * p
+    margin = 32
+    wave = np.clip(np.round(rng.normal(0, 128, (2, blocks * width + 2 * margin))), -512, 511).astype(np.int64)
+    start = margin + width * np.arange(blocks)[:, None] + np.arange(width)[None, :]
+    x = wave[:, start]
+    y = wave[:, start - 2 * np.asarray(lags)[:, None]]
+    return np.concatenate([x, y])
+
+
+def guard_stream(seed, p, lags, **settings):
+    """Idle pattern of the EB, Y a delayed copy of X and all errors zero, so the taps keep their start."""
+    rng = np.random.default_rng(seed)
+    blocks = len(lags)
+    valid = chain.idle_pattern(rng, blocks + blocks // (2 * p) + 8, p)
+    valid[:2] = False
+    stream = Stream(rng, p, blocks, valid, samples=lag_samples(rng, p, lags),
+                    errors=np.zeros((4, blocks, p // 4), dtype=np.int64))
+    stream.cfg = [eq_cfg(**settings)] * stream.cycles
+    return stream
+
+
+def block_modes(stream, records):
+    """side_o.mode and usable of every valid input block, by valid index."""
+    side = STRUCTS["sym_side_t"]
+    fields = [unpack_struct(side, records[t + eq.LAT]["side_o"]) for t in stream.slots]
+    return np.array([f["mode"] for f in fields]), np.array([f["usable"] for f in fields])
+
+
+def reseed_blocks(stream, records):
+    """Valid index of the completing block of every re-seed that stat_o.reseeds shows.
+
+    The count changes at the end of cycle E + 6 of an error block that left the unit as input
+    block E - PAIR.
+    """
+    layout = STRUCTS["stat_eq_t"]
+    counts = [unpack_struct(layout, rec["stat_o"])["reseeds"] for rec in records]
+    index = np.cumsum(stream.valid) - 1
+    events = []
+    for t in range(1, len(counts)):
+        if counts[t] != counts[t - 1]:
+            assert counts[t] == (counts[t - 1] + 1) % 256, f"cycle {t}: reseeds {counts[t - 1]} to {counts[t]}"
+            source = t - eq.ACC_STAGE - 1 - eq.PAIR_DELAY
+            assert stream.valid[source], f"cycle {t}: re-seed without a valid completing block"
+            events.append(int(index[source]))
+    return events
+
+
+def guard_cadence(first, frozen, last):
+    """Completing blocks of the re-seeds when every guard test is correlated.
+
+    Windows are four participating blocks from the first block filtered with the seed's taps, and
+    the eighth window that is not frozen re-seeds.
+    """
+    events, skipped, start = [], 0, first
+    while True:
+        counted, k = 0, start - 1
+        while counted < eq.GUARD_UPDATES:
+            k += 4
+            if k > last:
+                return events, skipped
+            counted += not frozen[k]
+            skipped += bool(frozen[k])
+        events.append(k)
+        start = k + eq.LEAD
+
+
+def model_guard_order(model):
+    """Every re-seed of the model is its eighth decision outside X-only CMA since the last seed."""
+    since = 0
+    for decision in model.decisions:
+        if decision["phase"] != eq.PHASE_X:
+            since += 1
+        if decision["action"] == "reseed":
+            assert since == eq.GUARD_UPDATES and decision["guard"] is not None, \
+                f"re-seed at cycle {decision['cycle']} after {since} guard updates"
+        if decision["action"] is not None:
+            since = 0
+        since %= eq.GUARD_UPDATES
+
+
+@cocotb.test()
+async def test_guard_joint(dut):
+    """Y a copy of X: re-seeded by the guard every eight joint updates, long before cma_xy_updates, frozen windows left out."""
+    p = build_p(dut)
+    blocks = 600
+    settings = dict(mu_cma_shift=9, cma_x_updates=4, cma_xy_updates=60, corr_thresh=32768)
+    stream = guard_stream(91, p, [0] * blocks, **settings)
+    stream.commit(stream.slots[250], freeze=1, **settings)
+    stream.commit(stream.slots[330], **settings)
+
+    records = await run_stream(dut, stream)
+    compare(dut, stream, records)
+    modes, usable = block_modes(stream, records)
+    events = reseed_blocks(stream, records)
+    first = int(np.argmax(usable))
+    frozen = np.array([stream.cfg[t]["freeze"] for t in stream.slots], dtype=bool)
+    want, skipped = guard_cadence(first, frozen, blocks - 1)
+    dut._log.info("joint CMA from block %d, re-seeds at blocks %s, %d frozen windows", first, events, skipped)
+    assert events == want, f"re-seeds at blocks {events}, expected {want}"
+    assert len(events) >= 4 and skipped, "guard cadence or freeze not exercised"
+    assert np.all(modes[first:] == eq.ERR_CMA) and np.all(usable[first:]), \
+        "left joint CMA with both outputs on one polarization"
+
+
+@cocotb.test()
+async def test_guard_lags(dut):
+    """Y = X delayed by 4 to 7 symbols of either sign is caught at the strictest threshold, 8 symbols is not."""
+    p = build_p(dut)
+    lags = (4, -4, 5, -5, 6, -6, 7, -7, 8)
+    span = 130
+    settings = dict(mu_cma_shift=9, cma_x_updates=4, cma_xy_updates=1000, corr_thresh=65535)
+    stream = guard_stream(93, p, np.repeat(lags, span), **settings)
+
+    records = await run_stream(dut, stream)
+    expected, model = compare(dut, stream, records)
+    events = np.array(reseed_blocks(stream, records))
+    found = {d: int(np.sum(events // span == k)) for k, d in enumerate(lags)}
+    dut._log.info("re-seeds per lag: %s", found)
+    model_guard_order(model)
+    missed = [d for d in lags if abs(d) <= 7 and found[d] == 0]
+    assert not missed, f"lags {missed} not caught"
+    assert found[8] == 0, "a lag of 8 symbols re-seeded"
+
+
+@cocotb.test()
+async def test_guard_dd_rde(dut):
+    """Y a copy of X: no re-seed with corr_thresh 0, then re-seeds out of DD-LMS and out of RDE back to joint CMA."""
+    p = build_p(dut)
+    blocks = 1050
+    quiet = dict(mu_cma_shift=9, cma_x_updates=4, cma_xy_updates=2, rde_updates=200, corr_thresh=0)
+    stream = guard_stream(95, p, [0] * blocks, **quiet)
+    stream.commit(stream.slots[350], **dict(quiet, corr_thresh=32768))
+    stream.commit(stream.slots[650], mod=1, dd_en=0, **dict(quiet, corr_thresh=32768))
+
+    records = await run_stream(dut, stream)
+    expected, model = compare(dut, stream, records)
+    modes, usable = block_modes(stream, records)
+    events = reseed_blocks(stream, records)
+    model_guard_order(model)
+    dd_blocks = int(np.sum(modes[:350] == eq.ERR_DD))
+    tests_off = sum(d["guard"] is not None for d in model.decisions if d["thresh"] == 0)
+    dut._log.info("%d DD-LMS blocks and %d guard tests with corr_thresh 0, re-seeds at blocks %s", dd_blocks,
+                  tests_off, events)
+    assert dd_blocks >= 100 and tests_off >= 2, "DD-LMS with corr_thresh 0 not exercised"
+    stage = {eq.ERR_DD: [], eq.ERR_RDE: []}
+    for k in events:
+        if k + eq.LEAD >= blocks:
+            continue
+        assert k >= 350, f"re-seed at block {k} with corr_thresh 0"
+        assert modes[k] in stage and modes[k + eq.LEAD - 1] == modes[k], \
+            f"re-seed at block {k} in mode {modes[k]}"
+        assert modes[k + eq.LEAD] == eq.ERR_CMA, f"block {k + eq.LEAD} after a re-seed not in joint CMA"
+        stage[modes[k]].append(k)
+    assert len(stage[eq.ERR_DD]) >= 2 and len(stage[eq.ERR_RDE]) >= 2, f"re-seeds by phase: {stage}"
 
 
 # CLOSED LOOP
