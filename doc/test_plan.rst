@@ -711,7 +711,11 @@ run in both builds, the large one as ``NAME96``.
        the dispersion test both ways, X time-out restarts, correlation
        re-seeds, RDE, DD-LMS, freeze, tap snapshots with a read every cycle
        and the centroid port. A closed loop through a random rotation, idle
-       invariance and a reset in mid-traffic.
+       invariance and a reset in mid-traffic. The correlation guard with the
+       Y input a copy of X or X delayed by 4 to 8 symbols: re-seeds exactly
+       every eight unfrozen windows in joint CMA, out of DD-LMS and RDE back to
+       joint CMA, none with ``corr_thresh`` 0, lags of up to 7 symbols caught
+       and 8 not.
    * - ``sim-eq_cma``, ``sim-eq_cma96``
      - ``test_eq_cma``
      - Closed loop with CMA and DD errors formed as the carrier recovery

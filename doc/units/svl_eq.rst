@@ -572,6 +572,36 @@ through an X restart, 16 after one and 4 after two. The RTL runs seeds 200,
 208 and 212 bit-exact with the model, and ``make sim-eq45_sweep`` (outside
 CI) runs all twenty on the RTL.
 
+Three tests of ``make sim-eq`` and ``make sim-eq96`` check the correlation
+guard, bit-true with the model. All errors are zero, so the taps keep their
+start and the Y output is the Y input filtered exactly as X. Re-seeds are read
+from ``stat_o.reseeds`` and the phase from ``side_o.mode``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - Y input
+     - settings
+     - checked
+   * - ``test_guard_joint``
+     - copy of X
+     - ``cma_xy_updates`` 60, ``corr_thresh`` 0.5, 80 blocks frozen
+     - every re-seed completes the eighth unfrozen window after the first
+       block filtered with the last seed, and the phase never leaves joint
+       CMA
+   * - ``test_guard_lags``
+     - X delayed by 4, -4, 5, -5, 6, -6, 7, -7 and 8 symbols, 130 blocks each
+     - ``corr_thresh`` 65535, so only M = 1536 re-seeds
+     - every lag up to 7 symbols re-seeds at least once, 8 never
+   * - ``test_guard_dd_rde``
+     - copy of X
+     - ``cma_xy_updates`` 2, ``corr_thresh`` 0 for 350 blocks, then 0.5 in
+       QPSK, then 16QAM with ``dd_en`` 0
+     - no re-seed with ``corr_thresh`` 0 through six guard tests in DD-LMS,
+       then at least two re-seeds out of DD-LMS and two out of RDE, each
+       putting joint CMA in force exactly LEAD blocks later
+
 ``make sim-eq96_seeds`` (outside CI) runs seeds 73 to 77 on the large build,
 bit-exact with the model, with rotations of 1.6, 88.0, 55.0, 63.9 and 47.1
 degrees.
