@@ -97,17 +97,20 @@ module svl_eq_adapt
   assign converged  = dispersion < cfg_now.conv_thresh;
 
   // CORRELATION GUARD
-  // guard_*_q hold the sums of the updates since the last test. open_*_q add the blocks of the
-  // open window to them as they arrive, so the test only adds the completing block.
-  logic [         LAGS-1:0][GUARD_W-1:0] guard_a_q;
-  logic [         LAGS-1:0][GUARD_W-1:0] guard_b_q;
-  logic [         LAGS-1:0][GUARD_W-1:0] open_a_q;
-  logic [         LAGS-1:0][GUARD_W-1:0] open_b_q;
+  // The guard keeps GA_d + GB_d (u) and GA_d - GB_d (v), because |GA_d| + |GB_d| is the larger
+  // of their magnitudes, so the test needs no adder after the sums. guard_*_q hold the sums of
+  // the updates since the last test. open_*_q add the blocks of the open window to them as they
+  // arrive, so the test only adds the completing block.
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_u_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_v_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] open_u_q;
+  logic [         LAGS-1:0][GUARD_W-1:0] open_v_q;
   logic [GUARD_COUNT_W-1:0]              guard_count_q;
-  logic [         LAGS-1:0][GUARD_W-1:0] guard_a_sum;
-  logic [         LAGS-1:0][GUARD_W-1:0] guard_b_sum;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_u_sum;
+  logic [         LAGS-1:0][GUARD_W-1:0] guard_v_sum;
   logic [         LAGS-1:0]              corr_over;
   logic [      GUARD_W-1:0]              corr_limit;
+  logic [      GUARD_W-1:0]              corr_floor;
 
   // Sign extension is spelled out because Verilator 5.052 zero-extends a cast of $signed on an
   // element of a signed two-dimensional struct member.
@@ -115,32 +118,41 @@ module svl_eq_adapt
     return {{(GUARD_W - CORR_W) {value[CORR_W-1]}}, value};
   endfunction
 
-  function automatic logic [GUARD_W-1:0] magnitude(logic signed [GUARD_W-1:0] value);
-    return value[GUARD_W-1] ? GUARD_W'(-value) : GUARD_W'(value);
+  function automatic logic outside(logic [GUARD_W-1:0] value, logic [GUARD_W-1:0] limit,
+                                   logic [GUARD_W-1:0] floor);
+    return $signed(value) > $signed(limit) || $signed(value) < $signed(floor);
   endfunction
 
-  // M * 65536 > 1536 * corr_thresh holds exactly when some lag's |GA| + |GB| exceeds
-  // (3 * corr_thresh) >> 7, which needs no maximum over the lags. The limit is loaded with the
-  // working configuration, so its adder stays off the path from the error sideband.
+  // M * 65536 > 1536 * corr_thresh holds exactly when some lag's M exceeds
+  // (3 * corr_thresh) >> 7, which needs no maximum over the lags. The limit and its negation
+  // are loaded with the working configuration, so their adders stay off the path from the
+  // error sideband.
   logic [GUARD_W-1:0] corr_limit_q;
+  logic [GUARD_W-1:0] corr_floor_q;
   logic [GUARD_W-1:0] corr_limit_in;
+  logic [GUARD_W-1:0] corr_floor_in;
 
   assign corr_limit_in = GUARD_W'((18'(cfg_i.corr_thresh) + (18'(cfg_i.corr_thresh) << 1)) >> 7);
+  assign corr_floor_in = -corr_limit_in;
   assign corr_limit = load ? corr_limit_in : corr_limit_q;
+  assign corr_floor = load ? corr_floor_in : corr_floor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_limit_q <= '0;
+      corr_floor_q <= '0;
     end else if (load) begin
       corr_limit_q <= corr_limit_in;
+      corr_floor_q <= corr_floor_in;
     end
   end
 
   always_comb begin
     for (int d = 0; d < LAGS; d++) begin
-      guard_a_sum[d] = open_a_q[d] + widen(blk_stat_i.corr_a[d]);
-      guard_b_sum[d] = open_b_q[d] + widen(blk_stat_i.corr_b[d]);
-      corr_over[d]   = magnitude(guard_a_sum[d]) + magnitude(guard_b_sum[d]) > corr_limit;
+      guard_u_sum[d] = open_u_q[d] + widen(blk_stat_i.corr_u[d]);
+      guard_v_sum[d] = open_v_q[d] + widen(blk_stat_i.corr_v[d]);
+      corr_over[d] = outside(guard_u_sum[d], corr_limit, corr_floor) ||
+          outside(guard_v_sum[d], corr_limit, corr_floor);
     end
   end
 
@@ -308,19 +320,19 @@ module svl_eq_adapt
 
   always_ff @(posedge clk_i) begin
     if (update && guard_on) begin
-      guard_a_q <= guard_a_sum;
-      guard_b_q <= guard_b_sum;
+      guard_u_q <= guard_u_sum;
+      guard_v_q <= guard_v_sum;
     end
   end
 
   // The first block of a window starts from the guard sums.
-  logic [LAGS-1:0][GUARD_W-1:0] open_a_base;
-  logic [LAGS-1:0][GUARD_W-1:0] open_b_base;
+  logic [LAGS-1:0][GUARD_W-1:0] open_u_base;
+  logic [LAGS-1:0][GUARD_W-1:0] open_v_base;
 
   always_comb begin
     for (int d = 0; d < LAGS; d++) begin
-      open_a_base[d] = (fill_q != '0) ? open_a_q[d] : (guard_count_q != '0) ? guard_a_q[d] : '0;
-      open_b_base[d] = (fill_q != '0) ? open_b_q[d] : (guard_count_q != '0) ? guard_b_q[d] : '0;
+      open_u_base[d] = (fill_q != '0) ? open_u_q[d] : (guard_count_q != '0) ? guard_u_q[d] : '0;
+      open_v_base[d] = (fill_q != '0) ? open_v_q[d] : (guard_count_q != '0) ? guard_v_q[d] : '0;
     end
   end
 
@@ -329,8 +341,8 @@ module svl_eq_adapt
     if (take) begin
       disp_acc_q <= (fill_q == '0) ? DISP_SUM_W'(blk_stat_i.disp) : disp_sum;
       for (int d = 0; d < LAGS; d++) begin
-        open_a_q[d] <= open_a_base[d] + widen(blk_stat_i.corr_a[d]);
-        open_b_q[d] <= open_b_base[d] + widen(blk_stat_i.corr_b[d]);
+        open_u_q[d] <= open_u_base[d] + widen(blk_stat_i.corr_u[d]);
+        open_v_q[d] <= open_v_base[d] + widen(blk_stat_i.corr_v[d]);
       end
     end
     for (int f = 0; f < FILTERS; f++) begin

@@ -71,14 +71,14 @@ package svl_eq_pkg;
   localparam int CORR_LANES = 24;
   localparam int LAGS = 15;
   localparam int MAX_LAG = 7;
-  localparam int CORR_W = 7;  // block correlation sum, -48..48
+  localparam int CORR_W = 7;  // block correlation sums, -48..48
   localparam int RING_QPSK = 1 << 19;
   localparam int RING_CMA16 = 692221;  // 13.2 * SYM_QAM_D**2
 
   typedef struct packed {
     logic [DISP_W-1:0]                  disp;
-    logic signed [LAGS-1:0][CORR_W-1:0] corr_a;
-    logic signed [LAGS-1:0][CORR_W-1:0] corr_b;
+    logic signed [LAGS-1:0][CORR_W-1:0] corr_u;  // A_d + B_d
+    logic signed [LAGS-1:0][CORR_W-1:0] corr_v;  // A_d - B_d
   } blk_stat_t;
 
   // X RESTART START

@@ -102,7 +102,8 @@ module svl_eq_stat
 
   // CORRELATION AGREEMENTS
   // A_d = 2 * (rr + ii) - 48 and B_d = 2 * (ir - ri), with each count the number of lanes in
-  // which the two decision signs agree.
+  // which the two decision signs agree. The block gives A_d + B_d and A_d - B_d, the larger of
+  // whose magnitudes is |A_d| + |B_d|. Both lie in -48..48 and are formed modulo 128.
   localparam int GROUP = 8;
   localparam int GROUPS = CORR_LANES / GROUP;
   localparam int PART_W = $clog2(GROUP + 1);
@@ -150,8 +151,8 @@ module svl_eq_stat
   logic [LAGS-1:0][COUNT_W:0] count_a_q;  // rr + ii
   logic [LAGS-1:0][COUNT_W-1:0] count_ir_q;
   logic [LAGS-1:0][COUNT_W-1:0] count_ri_q;
-  logic [LAGS-1:0][CORR_W-1:0] corr_a_q;
-  logic [LAGS-1:0][CORR_W-1:0] corr_b_q;
+  logic [LAGS-1:0][CORR_W-1:0] corr_u_q;
+  logic [LAGS-1:0][CORR_W-1:0] corr_v_q;
 
   always_ff @(posedge clk_i) begin
     for (int d = 0; d < LAGS; d++) begin
@@ -168,8 +169,10 @@ module svl_eq_stat
           COUNT_W'(part_ir_q[d][2]);
       count_ri_q[d] <= COUNT_W'(part_ri_q[d][0]) + COUNT_W'(part_ri_q[d][1]) +
           COUNT_W'(part_ri_q[d][2]);
-      corr_a_q[d] <= CORR_W'({count_a_q[d], 1'b0}) - CORR_W'(2 * CORR_LANES);
-      corr_b_q[d] <= CORR_W'({count_ir_q[d], 1'b0}) - CORR_W'({count_ri_q[d], 1'b0});
+      corr_u_q[d] <= CORR_W'({count_a_q[d], 1'b0}) + CORR_W'({count_ir_q[d], 1'b0}) -
+          CORR_W'({count_ri_q[d], 1'b0}) - CORR_W'(2 * CORR_LANES);
+      corr_v_q[d] <= CORR_W'({count_a_q[d], 1'b0}) - CORR_W'({count_ir_q[d], 1'b0}) +
+          CORR_W'({count_ri_q[d], 1'b0}) - CORR_W'(2 * CORR_LANES);
     end
   end
 
@@ -199,7 +202,7 @@ module svl_eq_stat
       .q_o   (disp_late)
   );
 
-  assign stat_o = '{disp: disp_late, corr_a: corr_a_q, corr_b: corr_b_q};
+  assign stat_o = '{disp: disp_late, corr_u: corr_u_q, corr_v: corr_v_q};
 
   `SVL_ASSERT_INIT(
       a_lanes_fit,
