@@ -1,4 +1,4 @@
-// Per-block X dispersion and X/Y decision correlation for the start-up tests.
+// Per-block X dispersion and X/Y decision correlation for the start-up sequence.
 module svl_eq_stat
   import svl_pkg::*;
   import svl_eq_pkg::*;
