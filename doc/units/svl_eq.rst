@@ -586,7 +586,8 @@ from ``stat_o.reseeds`` and the phase from ``side_o.mode``.
      - checked
    * - ``test_guard_joint``
      - copy of X
-     - ``cma_xy_updates`` 60, ``corr_thresh`` 0.5, 80 blocks frozen
+     - ``cma_xy_updates`` 60, ``corr_thresh`` 0.5, 80 blocks frozen, a
+       restart with four or five windows in the guard
      - every re-seed completes the eighth unfrozen window after the first
        block filtered with the last seed, and the phase never leaves joint
        CMA

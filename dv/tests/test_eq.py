@@ -300,6 +300,8 @@ def reseed_blocks(stream, records):
     index = np.cumsum(stream.valid) - 1
     events = []
     for t in range(1, len(counts)):
+        if counts[t] == 0 and t <= stream.cycles and stream.restart[t - 1]:
+            continue
         if counts[t] != counts[t - 1]:
             assert counts[t] == (counts[t - 1] + 1) % 256, f"cycle {t}: reseeds {counts[t - 1]} to {counts[t]}"
             source = t - eq.ACC_STAGE - 1 - eq.PAIR_DELAY
@@ -343,26 +345,37 @@ def model_guard_order(model):
 
 @cocotb.test()
 async def test_guard_joint(dut):
-    """Y a copy of X: re-seeded by the guard every eight joint updates, long before cma_xy_updates, frozen windows left out."""
+    """Y a copy of X: re-seeded every eight joint updates, long before cma_xy_updates; freeze and restart."""
     p = build_p(dut)
-    blocks = 600
+    blocks = 800
     settings = dict(mu_cma_shift=9, cma_x_updates=4, cma_xy_updates=60, corr_thresh=32768)
     stream = guard_stream(91, p, [0] * blocks, **settings)
     stream.commit(stream.slots[250], freeze=1, **settings)
     stream.commit(stream.slots[330], **settings)
+    restart = stream.slots[600]
+    stream.restart[restart] = 1
 
     records = await run_stream(dut, stream)
     compare(dut, stream, records)
     modes, usable = block_modes(stream, records)
     events = reseed_blocks(stream, records)
-    first = int(np.argmax(usable))
     frozen = np.array([stream.cfg[t]["freeze"] for t in stream.slots], dtype=bool)
-    want, skipped = guard_cadence(first, frozen, blocks - 1)
-    dut._log.info("joint CMA from block %d, re-seeds at blocks %s, %d frozen windows", first, events, skipped)
-    assert events == want, f"re-seeds at blocks {events}, expected {want}"
-    assert len(events) >= 4 and skipped, "guard cadence or freeze not exercised"
-    assert np.all(modes[first:] == eq.ERR_CMA) and np.all(usable[first:]), \
-        "left joint CMA with both outputs on one polarization"
+
+    # Guard runs before and after the restart
+    decided = np.searchsorted(stream.slots, restart - eq.PAIR_DELAY - eq.ACC_STAGE) - 1
+    first = int(np.argmax(usable))
+    second = 600 + int(np.argmax(usable[600:]))
+    want, skipped = guard_cadence(first, frozen, decided)
+    after, _ = guard_cadence(second, frozen, blocks - 1)
+    pending = (decided - want[-1] - eq.LEAD + 1) // 4 if want else 0
+    dut._log.info("joint CMA from blocks %d and %d, re-seeds at blocks %s, %d frozen windows, %d windows in the "
+                  "guard at the restart", first, second, events, skipped, pending)
+    assert events == want + after, f"re-seeds at blocks {events}, expected {want + after}"
+    assert len(want) >= 4 and skipped and after and 0 < pending < eq.GUARD_UPDATES, \
+        "guard cadence, freeze or restart not exercised"
+    for begin, end in ((first, 600), (second, blocks)):
+        assert np.all(modes[begin:end] == eq.ERR_CMA) and np.all(usable[begin:end]), \
+            "left joint CMA with both outputs on one polarization"
 
 
 @cocotb.test()
