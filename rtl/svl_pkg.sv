@@ -276,7 +276,7 @@ package svl_pkg;
     logic [2:0] phase;  // start-up sequence state
     logic [15:0] updates;
     logic [7:0] restarts;  // X-only CMA time-outs
-    logic [7:0] reseeds;  // Y re-seeds after the correlation test
+    logic [7:0] reseeds;  // Y re-seeds by the correlation guard
     logic signed [15:0] centroid;
   } stat_eq_t;
 

@@ -275,7 +275,8 @@ include its own window,
    correlated:  corr_thresh != 0  and  65536 * M > 1536 * corr_thresh
 
 and h and the sums are zero again after it. Every other such update
-increments h and is not correlated. M is 1536 when Y carries the polarization of X at any lag of up
+increments h and is not correlated. A new working configuration leaves the
+guard as it stands. M is 1536 when Y carries the polarization of X at any lag of up
 to 7 symbols and any phase, with no wrong decision. For two independent
 outputs each ``GA_d`` and ``GB_d`` has a standard deviation of 39.2 and
 ``|GA_d| + |GB_d|`` a mean of about 63. A frozen window (see Freeze) takes no part.
