@@ -179,8 +179,8 @@ Results
    ``svl_cd_cmul_N128``       e2ad887   563,299 98,340   +303.4   +1511.1  +56.6   +19.1   0    0        proved
    ``svl_eq_fir_S4``          807081d   176,024 49,878   +1139.9  +2050.3  +47.9   +23.0   0    0        no answer
    ``svl_eq_grad_P32``        807081d   319,805 90,172   +1260.7  +1983.6  +47.7   +19.6   0    0        proved
-   ``svl_eq_stat_P32``        807081d   33,032  10,832   +1275.2  +1919.8  +44.8   +15.1   0    0        proved
-   ``svl_eq_adapt``           807081d   129,029 27,371   +455.8   +1507.3  +56.9   +28.9   0    0        proved
+   ``svl_eq_stat_P32``        b9150aa   54,190  17,857   +1158.3  +1866.9  +40.1   +14.5   0    0        proved
+   ``svl_eq_adapt``           b9150aa   139,922 28,716   +489.0   +1542.4  +60.2   +25.7   0    0        proved
    ``svl_eq_centroid``        807081d   23,668  7,357    +805.5   +1689.7  +49.5   +31.6   0    0        proved
    ``svl_cpr_rotate_P32``     c2efcfa   161,572 45,815   +523.5   +1602.3  +44.2   +13.9   0    0        two steps
    ``svl_cpr_vv_P32``         c2efcfa   264,936 79,053   +537.6   +1581.7  +42.1   +12.4   0    0        no answer
@@ -197,15 +197,18 @@ period of its row. Every block meets the pass criteria.
   ``svl_cd_bfp``, ``svl_cd_coef``, ``svl_eq_grad``, the sections of 128 and
   8 points, the inverse section of 32 and every row of ``e2ad887``. The
   blocks laid out before it met hold without it and were not laid out again.
+  In ``svl_eq_adapt`` it added 26,957 hold buffers after the flow's repair
+  stopped at its limit of 19,110, and in ``svl_eq_stat_P32`` it found no
+  hold check to repair.
 - The worst setup paths of ``svl_regs``, ``svl_mon`` and ``svl_cd_coef``
   are budgeted port pairs (Synthesis and timing, Unit boundaries): the CD
   unit's bank in use through ``svl_regs`` to ``coef_we_o`` and a pilot lock
   through the edge detectors of ``svl_mon`` to ``irq_src_o``, both due at
   1,000 ps, and the bank-in-use register to its port, due at 625 ps.
 - Only ``svl_regs_P32``, ``svl_mon_P32``, the two rows of ``svl_cd_coef``,
-  ``svl_demap_P32``, ``svl_foe_P8`` and ``svl_pilot_P32`` have been laid out since the last
-  logic change to ``svl_pkg``. The first four are the blocks whose ports the port
-  pairs name.
+  ``svl_demap_P32``, ``svl_foe_P8``, ``svl_pilot_P32``, ``svl_eq_stat_P32``
+  and ``svl_eq_adapt`` have been laid out since the last logic change to
+  ``svl_pkg``. The first four are the blocks whose ports the port pairs name.
 
 Equivalence
 -----------
@@ -294,12 +297,14 @@ only after a read.
    ``svl_pilot``       routed, P = 32           ``make pnr-gate-reset UNIT=svl_pilot``
    ``svl_pilot``       synthesized, P = 32      ``make pnr-gate-reset UNIT=svl_pilot GATE_NETLIST=synth``
    ``svl_cpr_dpll``    synthesized, P = 32      ``make pnr-gate-reset RUN=svl_cpr_dpll_P32 GATE_NETLIST=synth``
+   ``svl_eq_adapt``    routed                   ``make pnr-gate-reset RUN=svl_eq_adapt``
    ``svl_eq_adapt``    synthesized              ``make pnr-gate-reset RUN=svl_eq_adapt GATE_NETLIST=synth``
    ``svl_eq_centroid`` synthesized              ``make pnr-gate-reset RUN=svl_eq_centroid GATE_NETLIST=synth``
    ``svl_cd_coef``     synthesized, four copies ``make pnr-gate-reset RUN=svl_cd_coef_N128 GATE_NETLIST=synth``
    =================== ======================== ===============================================================
 
-Every listed output was known after reset in every row. The last four rows
+Every listed output was known after reset in every row. The rows of
+``svl_cpr_dpll``, ``svl_eq_adapt``, ``svl_eq_centroid`` and ``svl_cd_coef``
 stand for ``svl_cpr``, ``svl_eq`` and ``svl_cd``, whose status outputs they
 drive. To show that the check can fail, the reset pins of the 99 reset
 registers of the synthesized ``svl_ebuf`` were tied high in a copy given as
