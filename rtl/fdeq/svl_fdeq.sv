@@ -177,27 +177,9 @@ module svl_fdeq
   assign mark_live = mark_pipe_q[FD_OUT_PIPE-1];
 
   // BLOCK STATISTICS
-  fd_stat_t stat;
-  logic     stat_empty;
-  logic     stat_pop;
-
-  svl_fdeq_stat #(
-      .P(P)
-  ) u_stat (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .restart_i(restart_i),
-      .x_i      (x_o),
-      .y_i      (y_o),
-      .side_i   ('{valid: side_out_q.valid, epoch: side_out_q.epoch}),
-      .mark_i   (mark_live),
-      .mod_i    (mod_i),
-      .pop_i    (stat_pop),
-      .stat_o   (stat),
-      .empty_o  (stat_empty)
-  );
-
-  // TAPS AND SEQUENCE
+  fd_stat_t                     stat;
+  logic                         stat_empty;
+  logic                         stat_pop;
   logic                         decision_freeze;
   logic       [   FD_EXP_W-1:0] decision_mu_cma;
   logic       [   FD_EXP_W-1:0] decision_mu_dd;
@@ -219,6 +201,26 @@ module svl_fdeq
   logic                         change_own;
   logic                         change_other;
 
+  svl_fdeq_stat #(
+      .P(P)
+  ) u_stat (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(restart_i),
+      .x_i      (x_o),
+      .y_i      (y_o),
+      .side_i   ('{valid: side_out_q.valid, epoch: side_out_q.epoch}),
+      .mark_i   (mark_live),
+      .mod_i    (mod_i),
+      .pop_i    (stat_pop),
+      .decide_i (decide),
+      .joint_i  (seq_phase != PH_CMA_X),
+      .clear_i  (change_own || change_other),
+      .stat_o   (stat),
+      .empty_o  (stat_empty)
+  );
+
+  // TAPS AND SEQUENCE
   svl_fdeq_taps #(
       .P(P)
   ) u_taps (

@@ -53,13 +53,16 @@ package svl_fdeq_pkg;
   // BLOCK STATISTICS
   localparam int FD_DISP_LANES = 32;  // X symbols 0..31
   localparam int FD_CORR_FIRST = 16;  // first symbol j of every lag
-  localparam int FD_MAX_LAG = 16;
+  localparam int FD_MAX_LAG = 32;
   localparam int FD_LAGS = 2 * FD_MAX_LAG + 1;
-  localparam int FD_CORR_W = 10;  // M, at most 4 (P - 16)
+  localparam int FD_HISTORY = FD_MAX_LAG - FD_CORR_FIRST;  // symbols of the previous block
+  localparam int FD_GUARD_W = 5;  // guard count h, 32 updates
+  localparam int FD_CORR_W = 13;  // M, at most 64 (P - 16)
 
   typedef struct packed {
     logic [15:0]          disp;  // D = S >> 5
-    logic [FD_CORR_W-1:0] corr;  // M
+    logic [FD_CORR_W-1:0] corr;  // M of the guard sums with this block's
+    logic                 last;  // this update brings h to 32
   } fd_stat_t;
 
   // UPDATES IN FLIGHT

@@ -60,7 +60,7 @@ module svl_fdeq_taps
   localparam int RUN_W = 8;
   localparam int SUM_W = TAP_W + 1;
   localparam int CORR_J = P - FD_CORR_FIRST;  // symbols per lag
-  localparam int LIMIT_W = 16 + $clog2(2 * CORR_J + 1);
+  localparam int LIMIT_W = 16 + $clog2(64 * CORR_J + 1);
   localparam int TAP_MAX = (1 << (TAP_W - 1)) - 1;
   localparam int TAP_MIN = -(1 << (TAP_W - 1));
   localparam int LAST = FD_TAPS - 1;
@@ -119,14 +119,15 @@ module svl_fdeq_taps
   logic                    restart_x;
   logic                    count_clear;
 
-  // 65536 M > 2 J corr_thresh holds exactly when M exceeds the integer part of the right side
+  // 65536 M > 64 J corr_thresh holds exactly when M exceeds the integer part of the right side
   // over 65536, because M is an integer.
-  assign corr_limit = LIMIT_W'((LIMIT_W'(cfg_q.corr_thresh) * LIMIT_W'(2 * CORR_J)) >> 16);
+  assign corr_limit = LIMIT_W'((LIMIT_W'(cfg_q.corr_thresh) * LIMIT_W'(64 * CORR_J)) >> 16);
 
   assign count_next = (count_q == '1) ? count_q : count_q + 1'b1;
   assign converged = decide_stat_i.disp < cfg_q.conv_thresh;
   assign run_pass = !converged ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
-  assign correlated = cfg_q.corr_thresh != '0 && LIMIT_W'(decide_stat_i.corr) > corr_limit;
+  assign correlated = seq_phase_q != PH_CMA_X && decide_stat_i.last && cfg_q.corr_thresh != '0 &&
+      LIMIT_W'(decide_stat_i.corr) > corr_limit;
   assign qam = mod_q == MOD_16QAM;
 
   always_comb begin
@@ -142,13 +143,12 @@ module svl_fdeq_taps
         end else begin
           restart_x = count_next >= cfg_q.cma_x_updates;
         end
-        if (seed) phase_next = PH_CMA_XY;
       end
       PH_CMA_XY: begin
-        if (count_next >= cfg_q.cma_xy_updates) begin
-          if (correlated) begin
-            seed = 1'b1;
-          end else if (qam) begin
+        if (correlated) begin
+          seed = 1'b1;
+        end else if (count_next >= cfg_q.cma_xy_updates) begin
+          if (qam) begin
             phase_next = PH_RDE;
           end else if (cfg_q.dd_en) begin
             phase_next = PH_DD;
@@ -156,16 +156,23 @@ module svl_fdeq_taps
         end
       end
       PH_RDE: begin
-        if (!qam) begin
+        if (correlated) begin
+          seed = 1'b1;
+        end else if (!qam) begin
           phase_next = PH_CMA_XY;
         end else if (count_next >= cfg_q.rde_updates && cfg_q.dd_en) begin
           phase_next = PH_DD;
         end
       end
       default: begin
-        if (!cfg_q.dd_en) phase_next = qam ? PH_RDE : PH_CMA_XY;
+        if (correlated) begin
+          seed = 1'b1;
+        end else if (!cfg_q.dd_en) begin
+          phase_next = qam ? PH_RDE : PH_CMA_XY;
+        end
       end
     endcase
+    if (seed) phase_next = PH_CMA_XY;
   end
 
   assign count_clear = seed || restart_x || (seq_phase_q == PH_CMA_XY && phase_next == PH_RDE);
@@ -198,7 +205,7 @@ module svl_fdeq_taps
       count_q     <= count_clear ? '0 : count_next;
       run_q       <= (seq_phase_q == PH_CMA_X && !seed && !restart_x) ? run_pass : '0;
       restarts_q  <= restarts_q + 8'(restart_x);
-      reseeds_q   <= reseeds_q + 8'(seed && seq_phase_q == PH_CMA_XY);
+      reseeds_q   <= reseeds_q + 8'(seed && seq_phase_q != PH_CMA_X);
       seed_q      <= seed;
       restart_x_q <= restart_x;
       start_q     <= restarts_q[1:0];
@@ -385,6 +392,6 @@ module svl_fdeq_taps
   `SVL_ASSERT(a_rde_only_qam,
               !(decide_i && seq_phase_q == PH_CMA_XY && phase_next == PH_RDE) || qam, clk_i, rst_ni)
   `SVL_ASSERT(a_seed_or_restart, !(seed_q && restart_x_q), clk_i, rst_ni)
-  `SVL_ASSERT_INIT(a_corr_lanes, P - FD_CORR_FIRST >= FD_MAX_LAG)
+  `SVL_ASSERT_INIT(a_corr_lanes, P - FD_CORR_FIRST >= FD_HISTORY)
 
 endmodule
