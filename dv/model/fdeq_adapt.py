@@ -18,7 +18,9 @@ FILTERS = eq.FILTERS
 ERR_NONE, ERR_CMA, ERR_RDE, ERR_DD = eq.ERR_NONE, eq.ERR_CMA, eq.ERR_RDE, eq.ERR_DD
 PHASE_X, PHASE_JOINT, PHASE_DD, PHASE_RDE = eq.PHASE_X, eq.PHASE_JOINT, eq.PHASE_DD, eq.PHASE_RDE
 MOD_QPSK, MOD_16QAM = eq.MOD_QPSK, eq.MOD_16QAM
-CORR_LAG = 16
+CORR_LAG = 32  # lags -32 .. 32
+CORR_FIRST = 16  # first later symbol of a pair
+GUARD_UPDATES = 32
 RESTART_XX = eq.RESTART_XX
 RESTART_XY = eq.RESTART_XY
 
@@ -165,21 +167,36 @@ def block_dispersion(out_x, mod):
     return eq.block_dispersion(out_x, mod) >> 5
 
 
-def block_correlation(out_x, out_y, p):
-    """M = max over lags -16 .. 16 of |A_d| + |B_d|, symbols 16 .. P-1."""
-    qx = [np.where(np.asarray(v) >= 0, 1, -1) for v in out_x]
-    qy = [np.where(np.asarray(v) >= 0, 1, -1) for v in out_y]
-    j = np.arange(CORR_LAG, p)
-    best = 0
+def quadrants(block):
+    return [np.where(np.asarray(v) >= 0, 1, -1) for v in block]
+
+
+def block_correlation(out_x, out_y, prev_x, prev_y, p):
+    """A_d and B_d for d = -32 .. 32 (index d + 32), later symbols 16 .. P-1, earlier ones reaching into the
+    previous valid output block."""
+    qx = [np.concatenate([a[-CORR_LAG:], b]) for a, b in zip(quadrants(prev_x), quadrants(out_x))]
+    qy = [np.concatenate([a[-CORR_LAG:], b]) for a, b in zip(quadrants(prev_y), quadrants(out_y))]
+    j = np.arange(CORR_FIRST, p) + CORR_LAG
+    corr_a = np.zeros(2 * CORR_LAG + 1, dtype=np.int64)
+    corr_b = np.zeros(2 * CORR_LAG + 1, dtype=np.int64)
     for d in range(-CORR_LAG, CORR_LAG + 1):
         if d >= 0:
             (ar, ai), (br, bi) = (qx[0][j], qx[1][j]), (qy[0][j - d], qy[1][j - d])
         else:
             (ar, ai), (br, bi) = (qy[0][j], qy[1][j]), (qx[0][j + d], qx[1][j + d])
-        a = int(np.sum(ar * br + ai * bi))
-        b = int(np.sum(ai * br - ar * bi))
-        best = max(best, abs(a) + abs(b))
-    return best
+        corr_a[d + CORR_LAG] = np.sum(ar * br + ai * bi)
+        corr_b[d + CORR_LAG] = np.sum(ai * br - ar * bi)
+    return corr_a, corr_b
+
+
+def guard_statistic(guard_a, guard_b):
+    """M = max over d of |GA_d| + |GB_d|."""
+    return int(np.max(np.abs(guard_a) + np.abs(guard_b)))
+
+
+def guard_limit(p, corr_thresh):
+    """M above which the guard re-seeds, as the right side of 65536 * M > limit."""
+    return 64 * (p - CORR_FIRST) * corr_thresh
 
 
 # START-UP SEQUENCE
@@ -192,15 +209,38 @@ class Sequence:
         self.run = 0
         self.restarts = 0
         self.reseeds = 0
+        self.clear_guard()
+
+    def clear_guard(self):
+        self.guard_count = 0
+        self.guard_a = np.zeros(2 * CORR_LAG + 1, dtype=np.int64)
+        self.guard_b = np.zeros(2 * CORR_LAG + 1, dtype=np.int64)
+
+    def guard(self, cfg, match, p):
+        """Adds the block's lag sums; True when this update closes a correlated guard."""
+        self.guard_a += match[0]
+        self.guard_b += match[1]
+        self.guard_count += 1
+        if self.guard_count < GUARD_UPDATES:
+            return False
+        statistic = guard_statistic(self.guard_a, self.guard_b)
+        self.clear_guard()
+        return cfg["corr_thresh"] != 0 and 65536 * statistic > guard_limit(p, cfg["corr_thresh"])
 
     def decide(self, cfg, disp, match, p):
-        """Next phase after an update; returns 'seed', 'reseed', 'restart' or None."""
+        """Next phase after an update; returns 'seed', 'reseed', 'restart' or None.
+
+        match is the (A_d, B_d) pair of the update's block."""
         self.count = min(self.count + 1, 65535)
         n = self.count
         q = cfg["mod"] == MOD_16QAM
         dd_en = bool(cfg["dd_en"])
         action = None
-        if self.phase == PHASE_X:
+        correlated = self.phase != PHASE_X and self.guard(cfg, match, p)
+        if correlated:
+            self.phase = PHASE_JOINT
+            action = "reseed"
+        elif self.phase == PHASE_X:
             run = min(self.run + 1, 255) if disp < cfg["conv_thresh"] else 0
             conv_count = cfg["conv_count"]
             if conv_count == 0 and n >= max(cfg["cma_x_updates"], 1):
@@ -213,9 +253,7 @@ class Sequence:
                 self.run = run
         elif self.phase == PHASE_JOINT:
             done = n >= max(cfg["cma_xy_updates"], 1)
-            if done and cfg["corr_thresh"] != 0 and 65536 * match > 2 * (p - CORR_LAG) * cfg["corr_thresh"]:
-                action = "reseed"
-            elif done and q:
+            if done and q:
                 self.phase, self.count = PHASE_RDE, 0
             elif done and dd_en:
                 self.phase = PHASE_DD
@@ -267,6 +305,7 @@ class FdeqModel:
         self.p = p
         self.n = frame_len(p)
         self.history = np.zeros((4, 64), dtype=np.int64)  # x re, x im, y re, y im
+        self.last_out = [np.zeros((2, p), dtype=np.int64)] * 2  # previous valid output block, kept over restart
         self.line = {}  # cycle of input -> block at the bin product stage later
         self.out = {}  # record cycle -> output of a block
         self.step = 0
@@ -363,6 +402,7 @@ class FdeqModel:
             (xr, xi), (yr, yi) = self._filter(block["spectra"])
             out["x"], out["y"] = (xr, xi), (yr, yi)
             changes = self._engine(c, block, out, inp)
+            self.last_out = [out["x"], out["y"]]
         self.out[c + LAT - MULT_STAGE] = out
 
         # ERROR BUFFER
@@ -399,6 +439,7 @@ class FdeqModel:
 
     def _change(self, c):
         self.epoch += 1
+        self.seq.clear_guard()
         self.hold = True
         self.change_cycle = c
 
@@ -418,7 +459,7 @@ class FdeqModel:
                 and not inp["restart"]):
             out["mark"] = 1
             update = Update(k, self.epoch, block["epoch"], self.work_cfg, self.phase_in_force, block["spectra"],
-                            None, block_correlation(x_out, y_out, self.p))
+                            None, block_correlation(x_out, y_out, *self.last_out, self.p))
             out["update"] = update
             self.updates.append(update)
             self.collect.update(c + D_E - 4 + cc for cc in range(4))
