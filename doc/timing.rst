@@ -281,9 +281,9 @@ at the tool's estimate of 0.4 of the period, and none of them is among the
 Frequency-domain equalizer
 --------------------------
 
-The filter path, the banks, the taps and the adaptation engine of
-``svl_fdeq`` were synthesized alone with the constraints of a sub-module
-(``syn/svl_part.sdc``), because the bank copies inside ``svl_fdeq`` drive the
+The filter path, the banks, the statistics, the taps and the adaptation
+engine of ``svl_fdeq`` were synthesized alone with the constraints of a
+sub-module (``syn/svl_part.sdc``), because the bank copies inside ``svl_fdeq`` drive the
 filter's coefficient port. The banks have no P parameter and ran from a plan
 row of their own.
 
@@ -297,12 +297,14 @@ row of their own.
    ``svl_fdeq_bank`` N=256   368,604   131,073   +1874  +1014  ``start_i`` into a bank copy
    ``svl_fdeq_engine`` P=32  1,044,322 143,181   -66.3  +3.4   operand select into a gradient product
    ``svl_fdeq_engine`` P=96  2,203,302 294,294   -87.2  +10.5  operand select into a gradient product
-   ``svl_fdeq_taps`` P=32    158,420   25,572    +751   +847   centroid tap copy into its square
-   ``svl_fdeq_taps`` P=96    158,571   25,572    +724   +836   centroid tap copy into its square
+   ``svl_fdeq_stat`` P=32    59,188    12,088    +974   +1298  output symbol into its square
+   ``svl_fdeq_stat`` P=96    126,110   20,803    +936   +1034  lag maxima into M
+   ``svl_fdeq_taps`` P=32    158,739   25,572    +762   +855   centroid tag into the X sum
+   ``svl_fdeq_taps`` P=96    158,599   25,572    +753   +811   centroid tap copy into its square
    ========================= ========= ========= ====== ====== ===============================================
 
-The filter and bank rows ran on ``c5e4ca2``, the engine and taps rows on
-``40d8a8d``.
+The filter and bank rows ran on ``c5e4ca2``, the engine rows on
+``40d8a8d`` and the statistics and taps rows on ``ab8a54c``.
 
 With the unit's constraints (625 ps on every input) the filter path misses
 by 163 ps, only on paths from its coefficient port. Each bin product is
@@ -341,12 +343,12 @@ Misses and gaps
   P = 96), and were not kept. Built
   for 2,900 ps it gave -6.3 ps at P = 32 and +108.9 ps at P = 96.
 - Every figure here but those of ``svl_demap``, ``svl_foe``, ``svl_pilot``
-  and the FD equalizer's engine and taps predates the last logic change to ``svl_pkg``,
+  and the FD equalizer's engine, statistics and taps predates the last logic change to ``svl_pkg``,
   which widened the sideband and configuration structures, and none of the
   others has been run again since.
-- ``svl_fdeq_filt`` at P = 96, ``svl_fdeq`` as a whole unit and
-  ``svl_fdeq_stat`` at either build have not been synthesized. The filter
-  path at P = 32 took 7 GB, and P = 96 is about twice its size.
+- ``svl_fdeq_filt`` at P = 96 and ``svl_fdeq`` as a whole unit have not
+  been synthesized. The filter path at P = 32 took 7 GB, and P = 96 is about
+  twice its size.
 - ``svl_fdeq_engine`` misses the clock by the report slack at both builds
   (-66.3 ps at P = 32, -87.2 ps at P = 96) and meets it by the layout
   estimate. The path runs from a copy of the operand select through the
