@@ -203,6 +203,8 @@ def guard_limit(p, corr_thresh):
 class Sequence:
     """Phase, counts and the decision of one update (the rules of svl_eq)."""
 
+    guard_updates = GUARD_UPDATES
+
     def __init__(self):
         self.phase = PHASE_X
         self.count = 0
@@ -221,7 +223,7 @@ class Sequence:
         self.guard_a += match[0]
         self.guard_b += match[1]
         self.guard_count += 1
-        if self.guard_count < GUARD_UPDATES:
+        if self.guard_count < self.guard_updates:
             return False
         statistic = guard_statistic(self.guard_a, self.guard_b)
         self.clear_guard()
@@ -301,6 +303,8 @@ class Update:
 class FdeqModel:
     """Cycle model of svl_fdeq: feed the ports of each cycle in order, get the outputs of that cycle."""
 
+    sequence_class = Sequence
+
     def __init__(self, p):
         self.p = p
         self.n = frame_len(p)
@@ -332,7 +336,7 @@ class FdeqModel:
             self.bank_re[b], self.bank_im[b] = start_re.copy(), start_im.copy()
         self.sel = 0
         self.phase_in_force = PHASE_X
-        self.seq = Sequence()
+        self.seq = self.sequence_class()
         self.update_count = 0
         self.epoch = getattr(self, "epoch", 0) + 1
         self.updates = []
