@@ -141,25 +141,32 @@ def model_inputs(sc, c, err):
 
 
 # RUNS
-def run_model(sc):
-    """Model records per cycle (None in reset) and the model of each reset interval."""
-    models, records = [], []
+def model_cycles(sc, model_class=fa.FdeqModel, stop=None):
+    """Model record of every cycle (None in reset) with the model of its reset interval, up to cycle `stop`."""
     model = None
     errors = ErrorReturn(sc.p)
-    for c in range(sc.cycles):
+    for c in range(sc.cycles if stop is None else stop):
         err = errors.take(c)
         if sc.reset[c]:
             model = None
-            records.append(None)
+            yield None, None
             continue
         if model is None:
-            model = fa.FdeqModel(sc.p)
-            models.append(model)
+            model = model_class(sc.p)
         rec = model.cycle(model_inputs(sc, c, err))
         rec["cycle"] = c
-        records.append(rec)
         if rec["valid"] and rec["mark"] and c >= fa.LAT:
             errors.block(c, rec["x"], rec["y"], rec["mode"], rec["epoch"], int(sc.mod[c - fa.LAT]))
+        yield rec, model
+
+
+def run_model(sc, model_class=fa.FdeqModel, stop=None):
+    """Model records per cycle (None in reset) and the model of each reset interval, up to cycle `stop`."""
+    models, records = [], []
+    for rec, model in model_cycles(sc, model_class, stop):
+        records.append(rec)
+        if model is not None and (not models or models[-1] is not model):
+            models.append(model)
     return records, models
 
 
@@ -229,6 +236,20 @@ def compare(sc, got, want, label=""):
                 f"{where}: tap_rdata_o {g['tap_rdata_o']:#010x}, expected {w['rdata']:#010x}"
 
 
+def records_differ(x, y):
+    keys = ("valid", "epoch", "mode", "mark", "usable", "centroid", "centroid_y", "joint", "centroid_valid")
+    if x is None or y is None:
+        return (x is None) != (y is None)
+    if any(x.get(key) != y.get(key) for key in keys):
+        return True
+    return bool(x["valid"]) and any(not np.array_equal(u, v) for key in ("x", "y") for u, v in zip(x[key], y[key]))
+
+
+def first_difference(a, b):
+    """First cycle in which two model runs differ at the ports, None if they never do."""
+    return next((c for c, (x, y) in enumerate(zip(a, b)) if records_differ(x, y)), None)
+
+
 def check_stat(sc, got, model):
     stat = unpack_struct(STRUCTS["stat_eq_t"], got[-1]["stat_o"])
     want = {"phase": model.phase_in_force, "restarts": model.seq.restarts, "reseeds": model.seq.reseeds}
@@ -271,13 +292,13 @@ def start_up_scenario(p, cycles, seed=71, passing=None, no_reseed=None):
     return sc
 
 
-DD_OFF = 1230
-FREEZE = (1450, 1800)
+DD_OFF = 2150
+FREEZE = (2370, 2720)
 
 
 def start_up_freeze_scenario(p, cycles, seed=71):
     """The start-up scenario, then DD-LMS turned off and on again around a frozen stretch."""
-    sc = start_up_scenario(p, cycles, seed, passing=450, no_reseed=825)
+    sc = start_up_scenario(p, cycles, seed, passing=450, no_reseed=1900)
     sc.commit(DD_OFF, dd_en=0)
     sc.commit(FREEZE[0], freeze=1)
     sc.commit(FREEZE[1], freeze=0, dd_en=1)
@@ -294,7 +315,7 @@ async def test_model_self_checks(dut):
 async def test_start_up_bit_true(dut):
     """X restarts, the Y seed, a re-seed and DD-LMS with the errors formed from the outputs, bit-exact."""
     p = build_p(dut)
-    cycles = 2100
+    cycles = 3050
     sc = start_up_freeze_scenario(p, cycles)
     got, want, models = await bit_true(dut, sc)
     check_stat(sc, got, models[-1])
@@ -527,45 +548,50 @@ async def test_tap_write_meets_seed_and_restart(dut):
     assert model.snapshot == start, "the restart did not win over the tap write"
 
 
-def joint_decisions(sc):
-    """Model run of the scenario, with the phase, statistic and action of every sequence decision."""
-    seen = []
-    decide = fa.Sequence.decide
+def thresh_at(p, statistic):
+    """The corr_thresh whose limit is exactly `statistic`: equal keeps the taps and one more re-seeds."""
+    thresh = -(-1024 * statistic // (p - fa.CORR_FIRST))
+    assert 65536 * statistic <= fa.guard_limit(p, thresh) < 65536 * (statistic + 1)
+    return thresh
 
-    def record(seq, cfg, disp, match, p):
-        phase = seq.phase
-        action = decide(seq, cfg, disp, match, p)
-        seen.append((phase, match, action))
-        return action
 
-    fa.Sequence.decide = record
-    try:
-        want, models = run_model(sc)
-    finally:
-        fa.Sequence.decide = decide
-    return want, models, [(match, action) for phase, match, action in seen if phase == fa.PHASE_JOINT]
+class AtLimit(fa.Sequence):
+    """A statistic equal to the limit re-seeds."""
+
+    def guard(self, cfg, match, p):
+        closing = self.guard_count == self.guard_updates - 1
+        statistic = fa.guard_statistic(self.guard_a + match[0], self.guard_b + match[1])
+        return super().guard(cfg, match, p) or (
+            closing and cfg["corr_thresh"] != 0 and 65536 * statistic == fa.guard_limit(p, cfg["corr_thresh"]))
+
+
+class AllSymbols(fa.Sequence):
+    """The limit taken with J = P."""
+
+    def guard(self, cfg, match, p):
+        return super().guard(cfg, match, p + fa.CORR_FIRST)
 
 
 @cocotb.test()
 async def test_correlation_threshold(dut):
-    """Joint CMA decisions on a correlation limit that sits between the common statistics."""
+    """Two guard closes of separated outputs, the first exactly at its limit and the second one above it."""
     p = build_p(dut)
-    rng = np.random.default_rng(101)
-    sc = Scenario(rng, p, 1200, idle_every=70)
+    sc = guard_scenario(p, 2700, 101, corr_thresh=0xFFFF)
+    _, model = logged_run(sc, 0, fa.GUARD_UPDATES + 8)
+    first = closes(model, 0)[0]
+    sc.cfg = [fdeq_cfg(**{**cfg, "corr_thresh": thresh_at(p, first["statistic"])}) for cfg in sc.cfg]
+    _, model = logged_run(sc, first["cycle"], fa.GUARD_UPDATES)
+    second = closes(model, first["cycle"] + 1)[0]
+    sc.commit(first["cycle"] + 50, corr_thresh=thresh_at(p, second["statistic"] - 1))
 
-    # Statistics at P = 32 are multiples of four, mostly 16 to 24 here. A limit of 21 re-seeds on
-    # 24 and keeps the taps on 20, so an error of four on either side changes the sequence.
-    limit = 21
-    thresh = -(-limit * 65536 // (2 * (p - fa.CORR_LAG)))
-    sc.cfg = [fdeq_cfg(dd_en=0, cma_x_updates=1, cma_xy_updates=1, corr_thresh=thresh)] * sc.cycles
-    want, models, joint = joint_decisions(sc)
+    want, model = logged_run(sc)
+    actions = [(d["statistic"], d["action"]) for d in closes(model, 0)]
+    assert actions[:2] == [(first["statistic"], None), (second["statistic"], "reseed")], f"closes {actions}"
+    check_mutants(dut, sc, want, [with_sequence(AtLimit), with_sequence(AllSymbols)])
     got = await run_dut(dut, sc)
     compare(sc, got, want)
-    check_stat(sc, got, models[-1])
-    reseeds = sum(action == "reseed" for _, action in joint)
-    dut._log.info("joint decisions (statistic, action): %s", joint)
-    assert reseeds >= 2 and len(joint) - reseeds >= 1, f"{reseeds} re-seeds in {len(joint)} joint decisions"
-    assert sum(abs(match - limit) < 4 for match, _ in joint) >= 4, "too few statistics next to the limit"
+    check_stat(sc, got, model)
+    dut._log.info("guard closes (statistic, action): %s", actions)
 
 
 def tap_changes(sc):
@@ -604,3 +630,365 @@ async def test_tap_write_on_seed(dut):
     compare(sc, got, want)
     check_banks(models)
     assert any(f["update"] is None for f in models[0].flips if f["cycle"] > c), "no refresh after the write"
+
+
+# CORRELATION GUARD
+GUARD_THRESH = 32768  # reset value of corr_thresh
+ALL_LAGS = np.arange(-fa.CORR_LAG, fa.CORR_LAG + 1)
+
+
+class LoggedModel(fa.FdeqModel):
+    """The model with every sequence decision logged: cycle, phase, guard count, and at a close the statistic
+    and its lag."""
+
+    def _restart(self):
+        super()._restart()
+        self.decisions = getattr(self, "decisions", [])
+        seq = self.seq
+        decide = seq.decide
+
+        def logged(cfg, disp, match, p):
+            phase, statistic, lag = seq.phase, None, None
+            counted = phase != fa.PHASE_X
+            if counted and seq.guard_count == seq.guard_updates - 1:
+                sums = np.abs(seq.guard_a + match[0]) + np.abs(seq.guard_b + match[1])
+                statistic, lag = int(np.max(sums)), int(ALL_LAGS[np.argmax(sums)])
+            count = seq.guard_count + counted
+            action = decide(cfg, disp, match, p)
+            self.decisions.append({"cycle": self.cycle_now - 1, "phase": phase, "count": count,
+                                   "statistic": statistic, "lag": lag, "action": action})
+            return action
+
+        seq.decide = logged
+
+
+class NarrowLags(fa.Sequence):
+    """Lags -16 to 16 only."""
+
+    def guard(self, cfg, match, p):
+        keep = np.abs(ALL_LAGS) <= 16
+        return super().guard(cfg, (match[0] * keep, match[1] * keep), p)
+
+
+class ShortGuard(fa.Sequence):
+    guard_updates = fa.GUARD_UPDATES - 1
+
+
+class LongGuard(fa.Sequence):
+    guard_updates = fa.GUARD_UPDATES + 1
+
+
+class IdleWhenOff(fa.Sequence):
+    """The guard neither adds nor counts while corr_thresh is 0."""
+
+    def guard(self, cfg, match, p):
+        return cfg["corr_thresh"] != 0 and super().guard(cfg, match, p)
+
+
+def with_sequence(sequence):
+    return type(f"{sequence.__name__}Model", (fa.FdeqModel,), {"sequence_class": sequence})
+
+
+class NoHistory(fa.FdeqModel):
+    """Symbols before the marked block read as zero."""
+
+    @property
+    def last_out(self):
+        zero = np.zeros((2, self.p), dtype=np.int64)
+        return [zero, zero]
+
+    @last_out.setter
+    def last_out(self, value):
+        pass
+
+
+class KeptOverChange(fa.FdeqModel):
+    """Changes of the update epoch leave the guard as it is."""
+
+    def _change(self, c):
+        seq = self.seq
+        kept = seq.guard_count, seq.guard_a.copy(), seq.guard_b.copy()
+        super()._change(c)
+        seq.guard_count, seq.guard_a, seq.guard_b = kept
+
+
+class ClearedFirst(fa.FdeqModel):
+    """A tap write clears the guard ahead of the decision of its cycle."""
+
+    def _engine(self, c, block, out, inp):
+        if inp["tap_we"] and int(inp["tap_addr"]) < fa.TAP_WORDS:
+            self.seq.clear_guard()
+        return super()._engine(c, block, out, inp)
+
+
+class KeptOverModChange(fa.FdeqModel):
+    """A change of the decision modulation leaves the guard as it is."""
+
+    def _load_decision(self, c, u, cfg_now):
+        seq = self.seq
+        kept = seq.guard_count, seq.guard_a.copy(), seq.guard_b.copy()
+        super()._load_decision(c, u, cfg_now)
+        seq.guard_count, seq.guard_a, seq.guard_b = kept
+
+
+class FrozenCounted(fa.FdeqModel):
+    """Frozen updates take their part in the guard."""
+
+    def _load_decision(self, c, u, cfg_now):
+        super()._load_decision(c, u, cfg_now)
+        if self.decision_cfg["freeze"] and self.seq.phase != fa.PHASE_X:
+            self.seq.guard(self.decision_cfg, u.match, self.p)
+
+
+def check_mutants(dut, sc, want, mutants):
+    """Every wrong rule gives other outputs on the scenario, so the bit-exact run decides between them."""
+    for mutant in mutants:
+        differs = next((c for c, (rec, _) in enumerate(model_cycles(sc, mutant)) if records_differ(want[c], rec)),
+                       None)
+        assert differs is not None, f"{mutant.__name__} gives the same outputs, the scenario shows nothing"
+        dut._log.info("%s differs from cycle %d", mutant.__name__, differs)
+
+
+def shifted(v, shift):
+    out = np.zeros(fa.TAPS, dtype=np.int64)
+    m = np.arange(fa.TAPS)
+    keep = (m >= shift) & (m - shift < fa.TAPS)
+    out[m[keep]] = np.asarray(v)[m[keep] - shift]
+    return out
+
+
+def same_polarization(taps, lag):
+    """Tap words that move the main X tap to 32 - lag and give Y the X output `lag` symbols later (earlier for a
+    negative lag), its main tap at 32 + lag."""
+    energy = sum(v.astype(np.float64) ** 2 for name in ("xx", "xy") for v in taps[name])
+    to_x = fa.CENTRE - lag - int(np.argmax(energy))
+    moved = {}
+    for name, source, shift in (("xx", "xx", to_x), ("xy", "xy", to_x), ("yx", "xx", to_x + 2 * lag),
+                                ("yy", "xy", to_x + 2 * lag)):
+        moved[name] = [shifted(v, shift) for v in taps[source]]
+    return fa.tap_words(moved)
+
+
+def write_words(sc, first, words, addresses=None):
+    """Tap writes in consecutive cycles from `first`; returns the cycle of the last."""
+    for i, word in enumerate(words):
+        c = first + i
+        sc.tap_we[c], sc.tap_wdata[c] = 1, word
+        sc.tap_addr[c] = i if addresses is None else addresses[i]
+    return first + len(words) - 1
+
+
+def copy_onto_y(sc, first, lag):
+    """Writes all 260 taps from `first` on so that Y carries X's polarization `lag` symbols later."""
+    _, models = run_model(sc, stop=first)
+    return write_words(sc, first, same_polarization(models[-1].taps, lag))
+
+
+def harmless_write(sc, c):
+    """A write of zero to xy tap 64, which every scenario here leaves at zero: an epoch change alone."""
+    write_words(sc, c, [0], [2 * fa.TAPS - 1])
+
+
+def guard_scenario(p, cycles, seed, **cfg):
+    rng = np.random.default_rng(seed)
+    sc = Scenario(rng, p, cycles, idle_every=70)
+    sc.cfg = [fdeq_cfg(**{"cma_x_updates": 2, "cma_xy_updates": 2, "corr_thresh": GUARD_THRESH, **cfg})] * cycles
+    return sc
+
+
+def logged_run(sc, after=None, decisions=None):
+    """The logged model over the whole scenario, or far enough for that many decisions after cycle `after`."""
+    stop = None if after is None else min(sc.cycles, after + 40 * decisions + 400)
+    want, models = run_model(sc, LoggedModel, stop)
+    return want, models[-1]
+
+
+def stat_trace(got):
+    return [unpack_struct(STRUCTS["stat_eq_t"], g["stat_o"]) for g in got]
+
+
+def check_reseed(stats, start, phase_before, label, limit=2 * fa.GUARD_UPDATES):
+    """The unit's ports after the last write of cycle `start`: exactly one re-seed within `limit` updates, then
+    joint CMA. Returns the cycle in which stat_o.reseeds moved."""
+    before = stats[start]
+    assert before["phase"] == phase_before, f"{label}: phase {before['phase']} at the write, expected {phase_before}"
+    moved = next((c for c in range(start, len(stats)) if stats[c]["reseeds"] != before["reseeds"]), None)
+    assert moved is not None, f"{label}: no re-seed after the write in cycle {start}"
+    assert stats[moved]["reseeds"] == (before["reseeds"] + 1) % 256, f"{label}: reseeds jumped"
+    updates = (stats[moved]["updates"] - before["updates"]) % (1 << 16)
+    assert updates <= limit, f"{label}: re-seed after {updates} updates"
+    joint = next((c for c in range(moved, min(moved + 4 * 40, len(stats))) if stats[c]["phase"] == fa.PHASE_JOINT),
+                 None)
+    assert joint is not None, f"{label}: joint CMA not in force after the re-seed"
+    return moved
+
+
+def closes(model, first, last=None):
+    """Guard closes decided in cycles first to last."""
+    return [d for d in model.decisions if d["statistic"] is not None and first <= d["cycle"]
+            and (last is None or d["cycle"] <= last)]
+
+
+def marked_input(sc, decision_cycle):
+    """Input cycle of the block whose update is decided in `decision_cycle`."""
+    slots = np.flatnonzero(sc.valid)
+    step = int(np.searchsorted(slots, decision_cycle - fa.MULT_STAGE))
+    assert slots[step] + fa.MULT_STAGE == decision_cycle, f"no step in cycle {decision_cycle}"
+    return int(slots[step - (4 * fa.ROUND + fa.PASS_TWO_DECIDE - fa.S_MARK)])
+
+
+def first_decision(model, after, phase):
+    return next(d["cycle"] for d in model.decisions if d["cycle"] > after and d["phase"] == phase)
+
+
+def decision_at_count(model, after, count):
+    return next(d["cycle"] for d in model.decisions if d["cycle"] > after and d["count"] == count
+                and d["phase"] != fa.PHASE_X)
+
+
+def reseed_after(model, after):
+    return next(d for d in model.decisions if d["cycle"] >= after and d["action"] == "reseed")
+
+
+async def copies_re_seeded(dut, sc, events, phases, mutants):
+    """Bit-exact run of a scenario with Y put on X's polarization at each (last write cycle, lag) of `events`,
+    and the re-seed that each must bring."""
+    want, model = logged_run(sc)
+    for (last, lag), phase in zip(events, phases):
+        close = reseed_after(model, last)
+        assert close["lag"] == -lag and close["phase"] == phase, \
+            f"model: close after the write of lag {lag} at lag {close['lag']} in phase {close['phase']}"
+        dut._log.info("lag %d written by cycle %d: statistic %d at lag %d, re-seed decided in cycle %d", lag, last,
+                      close["statistic"], close["lag"], close["cycle"])
+    check_mutants(dut, sc, want, mutants)
+
+    got = await run_dut(dut, sc)
+    compare(sc, got, want)
+    check_stat(sc, got, model)
+    stats = stat_trace(got)
+    assert stats[events[0][0]]["reseeds"] == 0, "re-seeded before Y was put on X's polarization"
+    for (last, lag), phase in zip(events, phases):
+        check_reseed(stats, last, phase, f"lag {lag}")
+    return want, model, stats
+
+
+async def dd_copies(dut, lags, cycles, mutants):
+    """From DD-LMS, Y put on X's polarization at the first lag, then after the re-seed and DD-LMS again at the
+    second."""
+    p = build_p(dut)
+    sc = guard_scenario(p, cycles, 301)
+    events = []
+    start = 0
+    for lag in lags:
+        _, model = logged_run(sc, events[-1][0] if events else 0, fa.GUARD_UPDATES + 8)
+        if events:
+            start = reseed_after(model, events[-1][0])["cycle"]
+        first = first_decision(model, start, fa.PHASE_DD) + 100
+        events.append((copy_onto_y(sc, first, lag), lag))
+    await copies_re_seeded(dut, sc, events, [fa.PHASE_DD] * len(lags), mutants)
+
+
+@cocotb.test()
+async def test_guard_in_dd(dut):
+    """Y written onto X's polarization in DD-LMS, 17 symbols later and 32 earlier: each re-seeded by the guard."""
+    await dd_copies(dut, (17, -32), 4500, [with_sequence(NarrowLags), NoHistory])
+
+
+@cocotb.test()
+async def test_guard_in_joint_and_rde(dut):
+    """16QAM: Y on X's polarization in joint CMA before its end, then in RDE, each re-seeded by the guard."""
+    p = build_p(dut)
+    sc = guard_scenario(p, 5200, 307, dd_en=0, cma_xy_updates=1000)
+    sc.mod[:] = fa.MOD_16QAM
+    _, model = logged_run(sc, 0, 8)
+    joint_write = copy_onto_y(sc, first_decision(model, 0, fa.PHASE_JOINT) + 100, 24)
+    _, model = logged_run(sc, joint_write, fa.GUARD_UPDATES)
+    reseed = reseed_after(model, joint_write)["cycle"]
+    sc.commit(reseed + 100, cma_xy_updates=2)
+    _, model = logged_run(sc, reseed, 8)
+    rde_write = copy_onto_y(sc, first_decision(model, reseed, fa.PHASE_RDE) + 100, -20)
+
+    want, model, stats = await copies_re_seeded(dut, sc, [(joint_write, 24), (rde_write, -20)],
+                                                [fa.PHASE_JOINT, fa.PHASE_RDE],
+                                                [with_sequence(ShortGuard), with_sequence(LongGuard)])
+    last = [stats[c]["phase"] for c in range(rde_write, sc.cycles)]
+    assert fa.PHASE_RDE in last[last.index(fa.PHASE_JOINT):], "RDE not resumed after the re-seed"
+
+
+@cocotb.test()
+async def test_guard_cadence(dut):
+    """The guard closes on every 32nd decided update, and a tap write or a new modulation starts it again."""
+    p = build_p(dut)
+    sc = guard_scenario(p, 6800, 311)
+    _, model = logged_run(sc, 0, 8)
+    copied = copy_onto_y(sc, first_decision(model, 0, fa.PHASE_DD) + 100, 20)
+
+    # A write in the cycle of the 20th decision after the copy, then one in the cycle of the closing decision
+    _, model = logged_run(sc, copied, 20)
+    early = decision_at_count(model, copied, 20)
+    harmless_write(sc, early)
+    _, model = logged_run(sc, early, fa.GUARD_UPDATES)
+    closing = decision_at_count(model, early, fa.GUARD_UPDATES)
+    harmless_write(sc, closing)
+
+    # After the re-seed and DD-LMS again, a second copy and a new modulation 16 decisions later
+    _, model = logged_run(sc, closing, 8)
+    reseed = reseed_after(model, closing)
+    assert reseed["cycle"] == closing, "the closing decision did not re-seed"
+    second = copy_onto_y(sc, first_decision(model, closing, fa.PHASE_DD) + 100, -25)
+    _, model = logged_run(sc, second, 16)
+    sc.commit(decision_at_count(model, second, 16), mod=fa.MOD_16QAM)
+
+    want, model = logged_run(sc)
+    counts = [d["count"] for d in model.decisions if copied < d["cycle"] <= closing]
+    assert counts == list(range(1, 21)) + list(range(1, fa.GUARD_UPDATES + 1)), f"guard counts {counts}"
+    check_mutants(dut, sc, want, [KeptOverChange, KeptOverModChange, ClearedFirst, with_sequence(ShortGuard),
+                                  with_sequence(LongGuard)])
+
+    got = await run_dut(dut, sc)
+    compare(sc, got, want)
+    check_stat(sc, got, model)
+    stats = stat_trace(got)
+    assert stats[closing]["reseeds"] == 0, "re-seeded before the closing decision"
+    moved = check_reseed(stats, closing, fa.PHASE_DD, "first copy", limit=8)
+    updates = (stats[moved]["updates"] - stats[copied]["updates"]) % (1 << 16)
+    assert updates >= 20 + fa.GUARD_UPDATES - 4, f"re-seeded {updates} updates after the copy"
+    check_reseed(stats, second, fa.PHASE_DD, "second copy")
+    dut._log.info("re-seeds decided in cycles %s", [d["cycle"] for d in model.decisions if d["action"] == "reseed"])
+
+
+@cocotb.test()
+async def test_guard_freeze_and_off(dut):
+    """With corr_thresh 0 the guard closes without a re-seed, frozen updates leave it alone, and once the limit
+    is back the running count re-seeds."""
+    p = build_p(dut)
+    sc = guard_scenario(p, 4600, 313)
+    _, model = logged_run(sc, 0, 8)
+    dd = first_decision(model, 0, fa.PHASE_DD)
+    sc.commit(dd + 50, corr_thresh=0)
+    copied = copy_onto_y(sc, dd + 300, 18)
+    _, model = logged_run(sc, copied, fa.GUARD_UPDATES + 12)
+    off_close = decision_at_count(model, copied, fa.GUARD_UPDATES)
+    frozen = decision_at_count(model, off_close, 12)
+    sc.commit(frozen, freeze=1)
+    sc.commit(frozen + 200, freeze=0, corr_thresh=GUARD_THRESH)
+
+    want, model = logged_run(sc)
+    close = [d for d in closes(model, copied) if d["cycle"] == off_close]
+    assert close and close[0]["action"] is None, "the close with corr_thresh 0 re-seeded"
+    assert 65536 * close[0]["statistic"] > fa.guard_limit(p, GUARD_THRESH), "the outputs were not correlated"
+    reseed = reseed_after(model, copied)
+    check_mutants(dut, sc, want, [with_sequence(IdleWhenOff), FrozenCounted])
+
+    got = await run_dut(dut, sc)
+    compare(sc, got, want)
+    check_stat(sc, got, model)
+    stats = stat_trace(got)
+    assert stats[reseed["cycle"]]["reseeds"] == 0, "re-seeded with corr_thresh 0 or while frozen"
+    check_reseed(stats, frozen + 200, fa.PHASE_DD, "limit back")
+
+    # Updates marked before the freeze are in force 190 cycles after it, the first after it 367 cycles later
+    held = {stats[c]["updates"] for c in range(frozen + 200, frozen + 360)}
+    assert len(held) == 1, "updates put in force while frozen"
+    dut._log.info("close with corr_thresh 0 at statistic %d, re-seed decided in cycle %d", close[0]["statistic"],
+                  reseed["cycle"])

@@ -1,6 +1,7 @@
 import cocotb
 
-from test_fdeq import bit_true, build_p, check_stat, start_up_scenario, summary
+from test_fdeq import (NarrowLags, bit_true, build_p, check_stat, dd_copies, start_up_scenario, summary,
+                       with_sequence)
 
 
 @cocotb.test()
@@ -14,3 +15,9 @@ async def test_start_up_bit_true_large(dut):
     marks, modes, pulses = summary(want)
     dut._log.info("%d marked blocks, modes %s, %d centroid pulses", marks, modes, pulses)
     assert marks >= 15 and pulses >= 2, "too few updates"
+
+
+@cocotb.test()
+async def test_guard_in_dd_large(dut):
+    """Y written onto X's polarization in DD-LMS at P = 96, 17 symbols earlier and 32 later, each re-seeded."""
+    await dd_copies(dut, (-17, 32), 4500, [with_sequence(NarrowLags)])

@@ -4,8 +4,8 @@ import numpy as np
 from model import fdeq_adapt as fa
 from model.eq import pkg_int
 from tb.bus import unpack_struct
-from test_fdeq import (STRUCTS, ErrorReturn, Scenario, build_p, check_banks, check_stat, compare, fdeq_cfg,
-                       model_inputs, run_dut)
+from test_fdeq import (STRUCTS, ErrorReturn, Scenario, build_p, check_banks, check_stat, closes, compare, fdeq_cfg,
+                       first_difference, logged_run, marked_input, model_inputs, run_dut)
 
 STAT_LAG = 8  # cycles allowed from a flip to its count on stat_o
 
@@ -70,16 +70,6 @@ def run_model(sc, model_class=fa.FdeqModel):
     return records, model
 
 
-def first_difference(a, b):
-    keys = ("valid", "epoch", "mode", "mark", "usable", "centroid", "centroid_y", "joint", "centroid_valid")
-    for c, (x, y) in enumerate(zip(a, b)):
-        if any(x.get(key) != y.get(key) for key in keys):
-            return c
-        if x["valid"] and any(not np.array_equal(u, v) for key in ("x", "y") for u, v in zip(x[key], y[key])):
-            return c
-    return None
-
-
 def check_updates(got, model):
     """stat_o.updates against the updates the model put in force, away from the flips."""
     flips = [f["cycle"] for f in model.flips if f["update"] is not None]
@@ -124,22 +114,33 @@ async def check_epochs(dut, sc):
 
 # SCENARIOS
 def u32_scenario(p):
-    """Epochs that end once their first block has left the unit: FREEZE, steps, the X-only and re-seed tests."""
+    """Epochs that end once their first block has left the unit: FREEZE, steps, the X-only test and the guard's
+    limit for the block of a closing update."""
     gap = hold_off(p)
-    cycles = 1500
-    sc = Scenario(np.random.default_rng(211), p, cycles, idle_every=70)
-    sc.cfg = [fdeq_cfg(cma_x_updates=1000, cma_xy_updates=1000)] * cycles
-    starts = commit_plan(sc, [
+    plan = [
         (350, dict(freeze=1)),
         (350 + gap, dict(freeze=0, mu_cma_shift=9)),
         (350 + 2 * gap, dict(mu_cma_shift=13)),
         (360 + 3 * gap, dict(conv_thresh=65535, conv_count=1)),
         (360 + 4 * gap, dict(conv_thresh=0, conv_count=0, mu_cma_shift=11)),
-        (450 + 5 * gap, dict(corr_thresh=1, cma_xy_updates=1)),
-        (450 + 6 * gap, dict(corr_thresh=0, cma_xy_updates=1000, freeze=1)),
-        (450 + 7 * gap, dict(freeze=0, mu_cma_shift=10)),
-    ])
-    return sc, starts
+    ]
+    sc = u32_base(p, plan, 2400)
+    _, model = logged_run(sc)
+    close = closes(model, 0)[0]["cycle"]
+    limit = marked_input(sc, close) - 10
+    sc = u32_base(p, plan + [
+        (limit, dict(corr_thresh=1, cma_xy_updates=1)),
+        (limit + gap, dict(corr_thresh=0, cma_xy_updates=1000, freeze=1)),
+        (limit + 2 * gap, dict(freeze=0, mu_cma_shift=10)),
+    ], limit + 2 * gap + 350)
+    return sc, [c for c, _ in plan] + [limit, limit + gap, limit + 2 * gap]
+
+
+def u32_base(p, plan, cycles):
+    sc = Scenario(np.random.default_rng(211), p, cycles, idle_every=70)
+    sc.cfg = [fdeq_cfg(cma_x_updates=1000, cma_xy_updates=1000)] * cycles
+    commit_plan(sc, plan)
+    return sc
 
 
 def u256_scenario(p):
