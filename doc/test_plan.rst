@@ -1044,8 +1044,34 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        in the slot of a Y seed's write, which ends that update so that a
        refresh brings the taps in, and a tap write in a restart cycle, which
        the start taps override.
+
+       The correlation guard: all 260 taps written so that Y carries the X
+       output 17 symbols later and, after the re-seed, 32 symbols earlier in
+       DD-LMS; 24 symbols later in joint CMA before its end and 20 earlier in
+       RDE (16QAM). Each copy is re-seeded within 64 updates, ``reseeds`` on
+       ``stat_o`` goes up by one and joint CMA comes into force. A tap write
+       in the cycle of the 20th decision after a copy restarts the count, one
+       in the cycle of the closing decision still lets it re-seed, and a new
+       modulation 16 decisions after a second copy restarts the count again.
+       A guard closes with ``corr_thresh`` 0 on correlated outputs without a
+       re-seed, counts on through a frozen stretch in which no update comes
+       into force, and re-seeds once the limit is back. Of two closes
+       of separated outputs, the first lies exactly at the limit (no
+       re-seed) and the second one above it (re-seed). Each guard scenario must also give other outputs on
+       copies of the model with a wrong rule: lags of at most 16, no earlier
+       block, a guard of 31 or 33 updates, a guard kept over a tap write or a
+       new modulation, a tap write that clears the guard ahead of its
+       decision, frozen updates counted, no guard while ``corr_thresh`` is 0,
+       a statistic at the limit re-seeding, and J = P.
    * - ``sim-fdeq96``
-     - The start-up sequence at P = 96 on 700 cycles.
+     - The start-up sequence at P = 96 on 700 cycles, and Y written onto the
+       X output 17 symbols earlier and then 32 later in DD-LMS, each re-seeded
+       by the guard (the copy with lags of at most 16 must differ).
+   * - ``sim-fdeq_epoch``
+     - Short epochs at U = 32 and U = 256 with idles: freeze, steps, the
+       X-only test, and the guard limit set for the epoch of exactly the
+       block whose update closes the guard. A model that loads its copies
+       late must give other outputs.
    * - ``sim-fdeq_converge`` (long)
      - Closed loop from the spike, 8000 cycles at P = 32, DGD of 2.5 and 7.5
        symbols rotated by 0.5 rad, bit-exact with the model, then a relock.

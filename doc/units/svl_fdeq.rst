@@ -651,3 +651,22 @@ Assertions
 - Error cycle c of the block marked in cycle s arrives in cycle
   ``s + D_E - 4 + c``, with the epoch of that block.
 - The error buffer is never overwritten before pass one has read it.
+
+Tests
+-----
+
+``make sim-fdeq`` (P = 32) and ``make sim-fdeq96`` compare the unit cycle by
+cycle with ``dv/model/fdeq_adapt.py``, and ``make sim-fdeq_epoch`` does the
+same over short configuration epochs. The testbench forms the errors of every
+marked block from the unit's own outputs, as ``svl_cpr`` would with no
+carrier phase.
+
+The correlation guard is tested with tap writes that give Y the polarization
+of the X output at a lag of 17 to 32 symbols, either way, in DD-LMS, in joint
+CMA before ``cma_xy_updates`` and in RDE. Each copy must be re-seeded within
+64 updates, with ``reseeds`` one higher and joint CMA in force on ``stat_o``.
+Further scenarios put tap writes and a change of modulation on the decisions
+of a running guard, freeze it, and set ``corr_thresh`` to 0 and to the exact
+statistic of a close. Every guard scenario is also run on copies of the model
+with one rule changed, and each copy must give other outputs, so that the
+bit-exact run tells the rule apart. ``doc/test_plan.rst`` lists the checks.
