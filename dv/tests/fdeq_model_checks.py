@@ -128,6 +128,51 @@ def check_pass_three_is_the_dft(p, cases=20, seed=8):
         assert np.max(miss) <= REL_TOL * np.max(np.abs(want)) + 2, f"N={n} case {case}: bank words off the DFT"
 
 
+def quadrant(v):
+    return (1 if v.real >= 0 else -1) + 1j * (1 if v.imag >= 0 else -1)
+
+
+def direct_lag_sums(prev, block, p):
+    """A_d + jB_d as the sum of q(first) * conj(q(second)) over the spec's pairs, symbol -i at P - i of prev."""
+    def symbol(pol, j):
+        return block[pol][j] if j >= 0 else prev[pol][p + j]
+
+    sums = []
+    for d in range(-fa.CORR_LAG, fa.CORR_LAG + 1):
+        pairs = [((0, j), (1, j - d)) if d >= 0 else ((1, j), (0, j + d)) for j in range(fa.CORR_FIRST, p)]
+        sums.append(sum(quadrant(symbol(*a)) * np.conj(quadrant(symbol(*b))) for a, b in pairs))
+    return np.array(sums)
+
+
+def random_block(rng, p):
+    return [rng.integers(-600, 600, p) + 1j * rng.integers(-600, 600, p) for _ in range(2)]
+
+
+def parts(block):
+    return [(v.real.astype(np.int64), v.imag.astype(np.int64)) for v in block]
+
+
+def check_lag_sums(p, cases=10, seed=9):
+    """The model's A_d and B_d against the complex sum, and a copy of X at every lag found with no error."""
+    rng = np.random.default_rng(seed)
+    for case in range(cases):
+        prev, block = random_block(rng, p), random_block(rng, p)
+        want = direct_lag_sums(prev, block, p)
+        got_a, got_b = fa.block_correlation(*parts(block), *parts(prev), p)
+        assert np.array_equal(got_a, want.real) and np.array_equal(got_b, want.imag), \
+            f"P={p} case {case}: lag sums differ from the direct sum"
+    stream = np.concatenate(random_block(rng, p) + random_block(rng, p))
+    for lag in (-32, -17, -1, 0, 5, 16, 32):
+        x = stream[:2 * p]
+        y = 1j * np.roll(stream, lag)[:2 * p]
+        prev, block = [x[:p], y[:p]], [x[p:], y[p:]]
+        corr_a, corr_b = fa.block_correlation(*parts(block), *parts(prev), p)
+        size = np.abs(corr_a) + np.abs(corr_b)
+        best = int(np.argmax(size)) - fa.CORR_LAG
+        assert best == -lag and size.max() == 2 * (p - fa.CORR_FIRST), \
+            f"P={p}: Y delayed by {lag} found at lag {best} with {size.max()}"
+
+
 def check_schedule_constants():
     assert fa.D_E == 71 and fa.S_MARK == 25
     assert max(fa.PASS_ONE_READ) + fa.LAT_FFT + 2 <= fa.ROUND
@@ -144,3 +189,4 @@ def test_model_self_checks():
         check_lags_beyond_taps(p)
         check_spike_gives_start_transform(p)
         check_pass_three_is_the_dft(p)
+        check_lag_sums(p)
