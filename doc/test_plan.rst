@@ -1024,8 +1024,9 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        the peak and 40 dB, against 0 dB for a wrong exponent, lag or
        conjugate), the step against that sum over 2^(s+2), impulses at lags
        65 to N-1 that leave every tap alone, pass three of the start taps
-       equal to the start transform word for word, and pass three against
-       numpy's DFT, for N = 128 and 256. Then on the RTL, from a random
+       equal to the start transform word for word, pass three against
+       numpy's DFT, and the correlation's lag sums against the complex sum of
+       the quadrant pairs, for N = 128 and 256. Then on the RTL, from a random
        start state: the start-up sequence with X restarts, the Y seed, a
        re-seed, DD-LMS, DD-LMS turned off and on, and a frozen stretch in
        which no update comes into force; the same 900 blocks at U = 32 with
