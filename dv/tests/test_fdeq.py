@@ -817,7 +817,8 @@ def check_reseed(stats, start, phase_before, label, limit=2 * fa.GUARD_UPDATES):
     assert stats[moved]["reseeds"] == (before["reseeds"] + 1) % 256, f"{label}: reseeds jumped"
     updates = (stats[moved]["updates"] - before["updates"]) % (1 << 16)
     assert updates <= limit, f"{label}: re-seed after {updates} updates"
-    joint = next((c for c in range(moved, min(moved + 4 * 40, len(stats))) if stats[c]["phase"] == fa.PHASE_JOINT),
+    # A tap write in the cycle of the decision leaves joint CMA to the flip of the next update, five rounds on
+    joint = next((c for c in range(moved, min(moved + 10 * 40, len(stats))) if stats[c]["phase"] == fa.PHASE_JOINT),
                  None)
     assert joint is not None, f"{label}: joint CMA not in force after the re-seed"
     return moved
