@@ -1092,11 +1092,11 @@ merged into this tree.
      - result
      - run time
    * - ``sim-fdeq``
-     - 8 of 8 pass, no assertion fired
-     - 170 to 210 s of CPU
+     - 14 of 14 pass, no assertion fired
+     - 333 s
    * - ``sim-fdeq96``
-     - 1 of 1 passes
-     - 27 to 35 s of CPU
+     - 2 of 2 pass
+     - 85 s
    * - ``sim-fdeq_converge``
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
