@@ -1028,8 +1028,9 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        the peak and 40 dB, against 0 dB for a wrong exponent, lag or
        conjugate), the step against that sum over 2^(s+2), impulses at lags
        65 to N-1 that leave every tap alone, pass three of the start taps
-       equal to the start transform word for word, and pass three against
-       numpy's DFT, for N = 128 and 256. Then on the RTL, from a random
+       equal to the start transform word for word, pass three against
+       numpy's DFT, and the correlation's lag sums against the complex sum of
+       the quadrant pairs, for N = 128 and 256. Then on the RTL, from a random
        start state: the start-up sequence with X restarts, the Y seed, a
        re-seed, DD-LMS, DD-LMS turned off and on, and a frozen stretch in
        which no update comes into force; the same 900 blocks at U = 32 with
@@ -1048,8 +1049,34 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        in the slot of a Y seed's write, which ends that update so that a
        refresh brings the taps in, and a tap write in a restart cycle, which
        the start taps override.
+
+       The correlation guard: all 260 taps written so that Y carries the X
+       output 17 symbols later and, after the re-seed, 32 symbols earlier in
+       DD-LMS; 24 symbols later in joint CMA before its end and 20 earlier in
+       RDE (16QAM). Each copy is re-seeded within 64 updates, ``reseeds`` on
+       ``stat_o`` goes up by one and joint CMA comes into force. A tap write
+       in the cycle of the 20th decision after a copy restarts the count, one
+       in the cycle of the closing decision still lets it re-seed, and a new
+       modulation 16 decisions after a second copy restarts the count again.
+       A guard closes with ``corr_thresh`` 0 on correlated outputs without a
+       re-seed, counts on through a frozen stretch in which no update comes
+       into force, and re-seeds once the limit is back. Of two closes
+       of separated outputs, the first lies exactly at the limit (no
+       re-seed) and the second one above it (re-seed). Each guard scenario must also give other outputs on
+       copies of the model with a wrong rule: lags of at most 16, no earlier
+       block, a guard of 31 or 33 updates, a guard kept over a tap write or a
+       new modulation, a tap write that clears the guard ahead of its
+       decision, frozen updates counted, no guard while ``corr_thresh`` is 0,
+       a statistic at the limit re-seeding, and J = P.
    * - ``sim-fdeq96``
-     - The start-up sequence at P = 96 on 700 cycles.
+     - The start-up sequence at P = 96 on 700 cycles, and Y written onto the
+       X output 17 symbols earlier and then 32 later in DD-LMS, each re-seeded
+       by the guard (the copy with lags of at most 16 must differ).
+   * - ``sim-fdeq_epoch``
+     - Short epochs at U = 32 and U = 256 with idles: freeze, steps, the
+       X-only test, and the guard limit set for the epoch of exactly the
+       block whose update closes the guard. A model that loads its copies
+       late must give other outputs.
    * - ``sim-fdeq_converge`` (long)
      - Closed loop from the spike, 8000 cycles at P = 32, DGD of 2.5 and 7.5
        symbols rotated by 0.5 rad, bit-exact with the model, then a relock.
@@ -1069,11 +1096,11 @@ merged into this tree.
      - result
      - run time
    * - ``sim-fdeq``
-     - 8 of 8 pass, no assertion fired
-     - 170 to 210 s of CPU
+     - 14 of 14 pass, no assertion fired
+     - 333 s
    * - ``sim-fdeq96``
-     - 1 of 1 passes
-     - 27 to 35 s of CPU
+     - 2 of 2 pass
+     - 85 s
    * - ``sim-fdeq_converge``
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
