@@ -1,4 +1,4 @@
-// Dispersion and X/Y decision correlation of marked output blocks, queued for the sequence decision.
+// Dispersion and X/Y correlation guard of marked output blocks, queued for the sequence decision.
 module svl_fdeq_stat
   import svl_pkg::*;
   import svl_eq_pkg::*;
