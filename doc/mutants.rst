@@ -185,8 +185,8 @@ follows.
    * - M44
      - count of the correlation decisions of ``svl_fdeq_stat`` starting at
        all ones
-     - killed by ``test_fdeq.test_correlation_threshold``, with a limit
-       between the common statistics
+     - killed by ``test_fdeq.test_correlation_threshold``, whose guard
+       closes exactly at its limit and one step above it
    * - M45
      - reset value of the epoch copy of ``svl_fdeq_stat`` set to one
      - proved equivalent by the miter at P = 32, with the epoch left free
