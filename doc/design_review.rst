@@ -95,8 +95,8 @@ known issues.
        locked to one polarization.
      - high
      - X-only phase ends on a dispersion convergence test with a timeout and a
-       perturbed restart. An X/Y correlation check after the joint phase
-       re-seeds Y.
+       perturbed restart. An X/Y correlation guard in every phase after the
+       Y seed re-seeds Y.
      - ``test_cma_45`` in ``make sim-eq45`` (20 seeds on the model, three
        of them bit for bit on the RTL); ``test_top_45_degrees`` and
        ``test_top_reseed`` in ``make sim-top_startup``; 20 RTL seeds in
@@ -419,11 +419,31 @@ known issues.
      - high
      - The realignment reaches 7 symbols in the 15-tap builds, every distance
        the filters can give, and 15 in the FD builds, the most the pilot
-       grids can tell at S = 32. Distances beyond 15 in the FD builds and
-       the lags of the re-seed correlation are open (known issues).
+       grids can tell at S = 32. Distances beyond 15 in the FD builds are
+       open (known issues).
      - ``test_skew_reach`` and ``test_skew_beyond_reach`` in
        ``make sim-pilot_sync`` and ``make sim-pilot_sync96``;
        ``make sim-pilot_fd`` and ``make sim-pilot_fd96`` (1 to 15
        realigned, 16 left apart); ``make sim-top_xy_reach`` (a start-up
        that leaves X and Y three symbols apart); ``test_top_fd_skew_reach``
        in ``make sim-top_fd``; ``make xy-sweep`` (long)
+   * - R33
+     - A start-up at a faster CMA step (``EQ_CTRL.MU_CMA_SHIFT`` two below
+       reset) at 500 ppm. X passes the dispersion test before it has
+       separated, joint CMA ends with the outputs still apart, and in
+       DD-LMS one output converges onto the polarization the other carries.
+       The one correlation test at the end of joint CMA has passed by then,
+       so both outputs deliver one tributary with every lock set.
+     - high
+     - A correlation guard in both equalizers sums the X/Y decision
+       correlation over eight windows (``svl_eq``) or 32 updates
+       (``svl_fdeq``) in every phase after the Y seed, at every lag the
+       filters can leave between the outputs (7 and 32 symbols), and
+       re-seeds Y into joint CMA when it exceeds ``corr_thresh``. The
+       limit at the reset threshold lies 16 or more standard deviations
+       above two independent outputs.
+     - ``test_guard_joint``, ``test_guard_lags`` and ``test_guard_dd_rde``
+       in ``make sim-eq`` and ``make sim-eq96``; the guard tests of
+       ``make sim-fdeq`` and ``make sim-fdeq96``; ``make sim-top_xy_pol``
+       (seeds that ended on one polarization before); ``make
+       sim-top_xy_pol96`` and ``make xy-pol-sweep`` (long)

@@ -263,13 +263,6 @@ Other units
   and ``EQ_CTRL.MU_CMA_SHIFT`` 10 at 500 ppm (4 of 8 seeds lock neither,
   ``XY_MU_CMA=10 XY_PPM=500``). Both happen before and after the realignment
   reach grew, and their cause has not been found.
-- The Y re-seed test of the equalizers correlates the two outputs at lags of
-  up to 3 symbols (15 taps) and 16 symbols (FD), while a filter that settles
-  off its centre tap leaves the outputs up to 7 (15 taps) or 32 (FD) symbols
-  apart. A Y output that converges onto the polarization of X further away
-  than the test's lags is not re-seeded, and both outputs then carry the
-  same tributary. The conjugate-reversed seed starts Y on the other
-  polarization, and no test has shown such a convergence.
 - The whole-band inverse of the fibre fits the 64-sample overlap only up to
   2.5 T^2, so the specification's CD set is band-limited. It serves up to
   4.07 T^2 (P = 32) and 4.02 T^2 (P = 96), and at 4.0 T^2 its block ends
