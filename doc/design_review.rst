@@ -439,7 +439,7 @@ known issues.
        correlation over eight windows (``svl_eq``) or 32 updates
        (``svl_fdeq``) in every phase after the Y seed, at every lag the
        filters can leave between the outputs (7 and 32 symbols), and
-       re-seeds Y into joint CMA when it exceeds ``corr_thresh``. The
+       re-seeds Y in the phase it is in when it exceeds ``corr_thresh``. The
        limit at the reset threshold lies 16 or more standard deviations
        above two independent outputs.
      - ``test_guard_joint``, ``test_guard_lags`` and ``test_guard_dd_rde``

@@ -11,7 +11,7 @@ dispersion test, restarting X from a perturbed start when it does not pass in
 time. The Y filters are then seeded from the X filters and both outputs run
 CMA. From then on, in every phase, the two outputs are compared at every lag
 the filters can leave between them, and if they are found to carry the same
-polarization, Y is seeded again and joint CMA starts over. 16QAM then runs
+polarization, Y is seeded again in the phase it is in. 16QAM then runs
 RDE, and both formats finish in DD-LMS when it is enabled.
 
 The X-output taps also give a tap centroid that the timing loop uses to keep
@@ -180,16 +180,20 @@ Joint CMA:
 
 RDE:
 
-#. Correlated: seed Y and ``reseeds += 1``, go to joint CMA.
+#. Correlated: seed Y and ``reseeds += 1``, stay in RDE.
 #. Not q: go to joint CMA, n kept.
 #. ``n >= Lrde`` and ``dd_en``: go to DD-LMS, n kept.
 #. Otherwise stay.
 
 DD-LMS:
 
-#. Correlated: seed Y and ``reseeds += 1``, go to joint CMA.
+#. Correlated: seed Y and ``reseeds += 1``, stay in DD-LMS.
 #. ``dd_en = 0``: go to RDE if q, else to joint CMA, n kept.
 #. Otherwise stay, whatever the modulation.
+
+A re-seed keeps the phase, because the X filter that seeds Y has been
+through it. Going back to joint CMA at a fast CMA step can undo the
+separation that DD-LMS or RDE has reached.
 
 Where a rule does not say that n is kept, a change of phase, a seed and a
 restart set n and run to zero. With ``conv_count = 0`` and
