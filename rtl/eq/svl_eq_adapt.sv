@@ -213,7 +213,6 @@ module svl_eq_adapt
       PH_RDE: begin
         if (correlated) begin
           seed = 1'b1;
-          phase_next = PH_CMA_XY;
         end else if (!qam) begin
           phase_next = PH_CMA_XY;
         end else if (count_next >= cfg_now.rde_updates && cfg_now.dd_en) begin
@@ -223,7 +222,6 @@ module svl_eq_adapt
       default: begin
         if (correlated) begin
           seed = 1'b1;
-          phase_next = PH_CMA_XY;
         end else if (!cfg_now.dd_en) begin
           phase_next = qam ? PH_RDE : PH_CMA_XY;
         end
