@@ -143,6 +143,7 @@ module svl_fdeq_taps
         end else begin
           restart_x = count_next >= cfg_q.cma_x_updates;
         end
+        if (seed) phase_next = PH_CMA_XY;
       end
       PH_CMA_XY: begin
         if (correlated) begin
@@ -172,7 +173,6 @@ module svl_fdeq_taps
         end
       end
     endcase
-    if (seed) phase_next = PH_CMA_XY;
   end
 
   assign count_clear = seed || restart_x || (seq_phase_q == PH_CMA_XY && phase_next == PH_RDE);
