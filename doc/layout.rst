@@ -180,7 +180,7 @@ Results
    ``svl_eq_fir_S4``          807081d   176,024 49,878   +1139.9  +2050.3  +47.9   +23.0   0    0        no answer
    ``svl_eq_grad_P32``        807081d   319,805 90,172   +1260.7  +1983.6  +47.7   +19.6   0    0        proved
    ``svl_eq_stat_P32``        b9150aa   54,190  17,857   +1158.3  +1866.9  +40.1   +14.5   0    0        proved
-   ``svl_eq_adapt``           b9150aa   139,922 28,716   +489.0   +1542.4  +60.2   +25.7   0    0        proved
+   ``svl_eq_adapt``           7a2992a   135,903 28,712   +495.7   +1541.0  +58.5   +28.8   0    0        proved
    ``svl_eq_centroid``        807081d   23,668  7,357    +805.5   +1689.7  +49.5   +31.6   0    0        proved
    ``svl_cpr_rotate_P32``     c2efcfa   161,572 45,815   +523.5   +1602.3  +44.2   +13.9   0    0        two steps
    ``svl_cpr_vv_P32``         c2efcfa   264,936 79,053   +537.6   +1581.7  +42.1   +12.4   0    0        no answer
@@ -197,8 +197,8 @@ period of its row. Every block meets the pass criteria.
   ``svl_cd_bfp``, ``svl_cd_coef``, ``svl_eq_grad``, the sections of 128 and
   8 points, the inverse section of 32 and every row of ``e2ad887``. The
   blocks laid out before it met hold without it and were not laid out again.
-  In ``svl_eq_adapt`` it added 26,957 hold buffers after the flow's repair
-  stopped at its limit of 19,110, and in ``svl_eq_stat_P32`` it found no
+  In ``svl_eq_adapt`` it added 23,795 hold buffers after the flow's repair
+  stopped at its limit of 19,034, and in ``svl_eq_stat_P32`` it found no
   hold check to repair.
 - The worst setup paths of ``svl_regs``, ``svl_mon`` and ``svl_cd_coef``
   are budgeted port pairs (Synthesis and timing, Unit boundaries): the CD
