@@ -180,7 +180,7 @@ Small build
    ``svl_interp``      3be2be2 419,371   64,923    +94    +391   Farrow Horner step
    ``svl_ebuf``        3be2be2 38,038    7,741     +504   +832   sideband input to the write register
    ``svl_tloop``       74be736 460,942   57,576    +75.8  +53.6  estimator sample copy into a product
-   ``svl_eq``          b9150aa 3,028,828 349,575   +210.9 +73.5  tap register into a filter product
+   ``svl_eq``          7a2992a 3,025,898 349,575   +149.5 +80.3  configuration port into the reseed count
    ``svl_foe``         8b9afab 353,322   34,747    +119.1 +10.8  input copy into a differential product
    ``svl_cpr``         b1d3a69 1,036,111 230,134   +64.9  -19.1  loop phase into the taken sum
    ``svl_pilot``       3349805 107,010   37,158    +299.6 +387.6 search into the found flag
@@ -193,7 +193,7 @@ Small build
 Slacks are in picoseconds. ``svl_cpr`` and ``svl_foe`` are built for
 2,750 ps (``make synth-unit UNIT=svl_cpr P=32 SYNTH_PERIOD=2750``, and the
 same for ``svl_foe``). The rows add up to
-8,655,954 cells, 1,322,753 of them registers, and 74 register file macros
+8,653,024 cells, 1,322,753 of them registers, and 74 register file macros
 (39 in ``svl_eq``, 35 in ``svl_demap``). This sum of unit runs is the figure
 for the whole small build, because ``make synth P=32`` has not been run.
 
@@ -214,11 +214,12 @@ Every unit meets the clock by the report slack, ``svl_cpr`` and ``svl_foe``
 only when built for 2,750 ps. ``svl_demap`` has 12 ps to spare on its leaky noise average,
 whose subtract and add synthesis builds differently from run to run (41 ps
 on ``7ed4991``), so its margin is small in either build. The next end of the
-same average has 97 ps. The worst path of ``svl_fe`` starts at its
-configuration port, which inside ``svl_top`` leaves a register of
-``svl_regs`` and has more margin. The worst path of ``svl_regs`` runs from
-the CD unit's bank in use to the coefficient strobe, a budgeted pair due at
-1,000 ps (Unit boundaries).
+same average has 97 ps. The worst paths of ``svl_fe`` and ``svl_eq`` start
+at their configuration ports, which inside ``svl_top`` leave a register of
+``svl_regs`` and have more margin. In ``svl_eq`` that path runs through the
+correlation guard's test into the reseed count of the adaptation. The worst
+path of ``svl_regs`` runs from the CD unit's bank in use to the coefficient
+strobe, a budgeted pair due at 1,000 ps (Unit boundaries).
 
 Large build
 -----------
@@ -239,7 +240,7 @@ Large build
    ``svl_eq.fir``       12    567,568    57,060    0      83,445    +29    +130   filter product of one lane group
    ``svl_eq.grad``      2     783,892    108,072   0      117,034   +513   +666   gradient product
    ``svl_eq.stat``      1     40,481     13,957    0      7,171     +1054  +1375  input square
-   ``svl_eq``           1     190,327    48,830    103    53,092    +125   +0.2   configuration port into the reseed count
+   ``svl_eq``           1     189,509    48,830    103    53,033    +335.7 +8.6   step shift into the adaptation's tap step
    ``svl_foe``          1     1,042,776  100,076   0      146,046   +124.6 +81.3  estimate difference
    ``svl_cpr.vv``       2     605,914    129,066   0      97,873    +132   +23    fourth power of the symbols
    ``svl_cpr.dpll``     2     322,389    54,734    0      47,180    +138   +26    integral step into the block-start phase
@@ -250,7 +251,7 @@ Large build
    ``svl_regs``         1     4,662      1,191     0      766       +306   +221   bank in use to coefficient strobe
    ``svl_mon``          1     3,381      1,068     0      595       +291   +200   pilot lock to interrupt source
    glue                 1     45         15        0      7         +2922  +267   reset synchronizer into a unit copy
-   total                      22,113,167 3,264,280 208    3,355,170 +29
+   total                      22,112,349 3,264,280 208    3,355,111 +29
    ==================== ===== ========== ========= ====== ========= ====== ====== ==============================================
 
 Cells, registers and area of a row are for one instance, and the total counts
@@ -260,8 +261,8 @@ those of ``svl_cpr`` on ``689db18``, ``svl_demap`` on ``77a7602``
 (``make synth-unit UNIT=svl_demap P=96``, the same run as its row),
 ``svl_foe`` on ``8b9afab`` (``make synth-part P=96 RUN=svl_foe``, built for
 2,750 ps by its row), ``svl_pilot`` on ``3349805`` (``make synth-unit
-UNIT=svl_pilot P=96``, also the same run), ``svl_eq.stat`` and ``svl_eq``
-on ``b9150aa`` and every other row on ``807081d``.
+UNIT=svl_pilot P=96``, also the same run), ``svl_eq.stat`` on ``b9150aa``,
+``svl_eq`` on ``7a2992a`` and every other row on ``807081d``.
 The ``svl_cpr`` row predates the change that gives its sub-modules the tag
 pipeline from its registers, and the ``svl_cd`` row predates the port pairs,
 which give its coefficient ports tighter budgets.
@@ -275,9 +276,8 @@ estimate. We now register the carry of the parts' five low bits in the part
 stage, and the leaky averages take the mask of their borrow from a register
 loaded with the shift. Both keep every result and the latency. The estimate
 of +14 ps is on the scaling products of the LLRs. The
-worst path of ``svl_eq`` runs from its configuration port through the
-correlation guard's test into the reseed and update counts of the
-adaptation. Its estimate of +0.2 ps is on the adaptation's tap step. The
+worst path of ``svl_eq``, and its estimate of +8.6 ps, run from the
+adaptation's step shift through the carry chain of its tap step. The
 paths from the boxed FFTs into the coefficient products of ``svl_cd`` start
 at the tool's estimate of 0.4 of the period, and none of them is among the
 20 worst ends.
@@ -303,12 +303,13 @@ row of their own.
    ``svl_fdeq_engine`` P=96  2,203,302 294,294   -87.2  +10.5  operand select into a gradient product
    ``svl_fdeq_stat`` P=32    59,188    12,088    +974   +1298  output symbol into its square
    ``svl_fdeq_stat`` P=96    126,110   20,803    +936   +1034  lag maxima into M
-   ``svl_fdeq_taps`` P=32    158,739   25,572    +762   +855   centroid tag into the X sum
-   ``svl_fdeq_taps`` P=96    158,599   25,572    +753   +811   centroid tap copy into its square
+   ``svl_fdeq_taps`` P=32    158,601   25,572    +745   +881   centroid tap copy into its square
+   ``svl_fdeq_taps`` P=96    158,430   25,572    +738   +864   centroid tap copy into its square
    ========================= ========= ========= ====== ====== ===============================================
 
 The filter and bank rows ran on ``c5e4ca2``, the engine rows on
-``40d8a8d`` and the statistics and taps rows on ``ab8a54c``.
+``40d8a8d``, the statistics rows on ``ab8a54c`` and the taps rows on
+``dd0a104``.
 
 With the unit's constraints (625 ps on every input) the filter path misses
 by 163 ps, only on paths from its coefficient port. Each bin product is
@@ -327,9 +328,9 @@ Misses and gaps
 - ``svl_cpr`` at P = 96 has not been synthesized as one unit, because the run
   ran out of memory. It is judged by its four rows above.
 - ``svl_eq`` at P = 96 has not been synthesized as one unit, which would take
-  about three times the 11.2 GB of the small build. It is judged by its four
+  about three times the 10.1 GB of the small build. It is judged by its four
   rows above, and the whole unit at P = 32, built from the same lane groups,
-  meets the clock with 210.9 ps to spare (``make boundary-svl_eq_P32``).
+  meets the clock with 149.5 ps to spare (``make boundary-svl_eq_P32``).
 - The whole design has not been synthesized as one run at either build, and
   the small build has not been run bottom-up (``make synth P=32``).
 - The ``svl_tloop`` row at P = 96 predates the determinant form of the
