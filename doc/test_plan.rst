@@ -310,6 +310,31 @@ Top-level tests
        distance. Hard decisions equal the transmitted bits, each output
        carries its own polarization, and X and Y align on the same
        transmitted symbol with coinciding pilot flags in every beat.
+   * - ``sim-top_xy_pol``, ``sim-top_xy_pol96`` (long)
+     - ``test_top_xy_pol``
+     - A start-up in which both outputs can settle on one polarization. The
+       case is set in ``dv/tests/cases/xy_pol.json``. ``rst_ni`` is held low
+       for four cycles, every register keeps its reset value but
+       ``EQ_CTRL``, written with ``MU_CMA_SHIFT`` two below reset
+       (0x0D0C0A02 small, 0x0E0D0B02 large), and ``CTRL`` 0x5 follows.
+       ``STATUS`` is polled until ``COMMIT_PENDING`` clears. The channel is
+       DP-QPSK with pilots, RRC 0.2 at two samples per symbol, no
+       dispersion, 500 ppm slow, a random rotation and an offset within
+       0.01/T drawn from the seed, a linewidth of 2e-6/T, 32 codes RMS per
+       lane and 20 dB. Each output is cut into windows of four beats (two in
+       the large build), and each window is correlated with both transmitted
+       streams, pilots set to zero, at every lag within eight blocks of the
+       latency and at any phase. An output carries a tributary when the
+       correlation, normalized to the window, is at least 0.9. In every
+       window of the last 1,000 cycles X must carry transmitted X and Y
+       transmitted Y, with both pilot-lock bits of ``tuser`` set. A stretch
+       with both outputs on one tributary and both lock bits set ends only at
+       a window where lock is lost or the outputs carry two tributaries, and
+       it must not exceed 146 cycles (142 in the large build): 16 updates of
+       four blocks, since a merge that starts late in a guard period is
+       decided by the next full period, a ``LEAD`` of at most 72 blocks, two
+       idle cycles and two windows. ``SNAP_EQ``, ``SNAP_EQ_START`` and
+       ``SNAP_PILOT`` are logged every 256 cycles.
    * - ``sim-top_diff``
      - ``test_top_differential``
      - A step of +90 degrees with ``DIFF_EN`` 0: wrong decisions only from two
@@ -860,6 +885,12 @@ These run outside CI, on the bit-true model unless stated.
        ``EQ_CTRL.MU_CMA_SHIFT``, which otherwise keep the seed's draw and
        their reset values. One line per seed gives the distance at which X
        and Y enter the pilot unit and the result
+   * - ``xy-pol-sweep``
+     - the checks of ``sim-top_xy_pol`` on the RTL for each seed of
+       ``XY_POL_SEEDS`` in the build ``XY_POL_P``, each in a build folder of
+       its own, over ``XY_POL_CYCLES`` cycles (12,000 unless set). One line
+       per seed gives the tributaries of both outputs at the end, the longest
+       locked stretch on one polarization and the last snapshot
    * - ``foe-edge-sweep``
      - ``sim-top_foe_edge_sweep`` on seeds 1 to 16 and
        ``sim-top_foe_edge_sweep96`` on seeds 1 to 8, on the RTL, each seed and

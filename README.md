@@ -73,7 +73,8 @@ Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `sim-top_acq_seeds`, `sim-top_qam_seeds`, `sim-top_offset_qam_search`,
 `sim-eq45_sweep`, `sim-eq96_seeds`, `sim-top_qam96`, `sim-top_qam_bittrue96`,
 `sim-top_offset_record96`, `sim-top_noise_record`, `sim-top_step_record`,
-`sim-top_foe_edge96`, `foe-edge-sweep`, `xy-sweep`.
+`sim-top_foe_edge96`, `foe-edge-sweep`, `xy-sweep`, `sim-top_xy_pol96`,
+`xy-pol-sweep`.
 The determinant form and the FD builds add `timing-sweep` and `ber-sweep`
 with `DGD=` and `FORM=det`, `fd-steps`, `sim-fdeq_converge`,
 `sim-top_fd_long`, `sim-tloop_det96`, `sim-tloop_scurve96` and
