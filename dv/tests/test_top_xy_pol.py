@@ -18,8 +18,8 @@ COMMIT_LIMIT = 2000
 POLL = 256
 WINDOW_BEATS = {32: 4, 96: 2}  # beats per window of the polarization map
 SEARCH_BLOCKS = 8  # blocks of lag either side of the latency estimate
-CARRY = 0.9  # normalized correlation at which an output carries a tributary
-FINAL_CYCLES = 1000
+CARRY = 0.9  # normalized differential correlation at which an output carries a tributary
+FIELD_CYCLES = 12000  # a shorter run takes the first part of the same channel
 NAMES = ("X", "Y")
 
 # STRETCH BOUND
@@ -52,13 +52,19 @@ def channel_config(p, seed):
 
 
 # POLARIZATION MAP
+def differential(sym):
+    """Product of each symbol with the conjugate of the one before, blind to the carrier phase and offset."""
+    return sym[1:] * np.conj(sym[:-1])
+
+
 def reference_streams(chan_out):
-    """Transmitted QPSK symbols of each tributary as +-1 +-j, pilots set to zero."""
+    """Differential products of each transmitted tributary from +-1 +-j symbols, zero where a pilot takes part."""
+    pilot = chan_out.pilot[1:] | chan_out.pilot[:-1]
     streams = []
     for trib in range(2):
         bits = chan_out.bits[trib]
         sym = (1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])
-        streams.append(np.where(chan_out.pilot, 0, sym).astype(complex))
+        streams.append(np.where(pilot, 0, differential(sym)))
     return streams
 
 
@@ -88,7 +94,7 @@ class Window:
 
 
 def polarization_map(env, beats, chan_out, loaded, latency):
-    """Correlation of every window of each output with both tributaries at every lag near its latency and any phase."""
+    """Differential correlation of every window of each output with both tributaries at every lag near its latency."""
     p = env.p
     size = WINDOW_BEATS[p]
     length = size * p
@@ -110,9 +116,9 @@ def polarization_map(env, beats, chan_out, loaded, latency):
         w.corr = np.zeros((2, 2))
         w.lag = np.zeros((2, 2), dtype=int)
         for pol in range(2):
-            out = sym[start * p:(start + size) * p, pol]
+            out = differential(sym[start * p:(start + size) * p, pol])
             for trib in range(2):
-                c = np.abs(np.correlate(refs[trib][low:high], out, "valid")) / (2 * length)
+                c = np.abs(np.correlate(refs[trib][low:high], out, "valid")) / (4 * len(out))
                 best = int(np.argmax(c))
                 w.corr[pol, trib] = c[best]
                 w.lag[pol, trib] = low + best - centre
@@ -125,15 +131,16 @@ def describe(owners):
 
 
 def segments(windows):
-    """Runs of windows with the same owners and lock bits."""
+    """Runs of windows with the same owners and lock bits, with the mean correlation of each output and tributary."""
     runs = []
     for w in windows:
         key = (w.owners(), w.locked)
         if runs and runs[-1][0] == key:
             runs[-1][2] = w.last
+            runs[-1][3].append(w.corr)
         else:
-            runs.append([key, w.first, w.last])
-    return runs
+            runs.append([key, w.first, w.last, [w.corr]])
+    return [(key, first, last, np.mean(corr, axis=0)) for key, first, last, corr in runs]
 
 
 def separated(w):
@@ -169,13 +176,15 @@ async def status(env):
     eq = await env.read(regs.SNAP_EQ)
     start = await env.read(regs.SNAP_EQ_START)
     pilot = await env.read(regs.SNAP_PILOT)
+    timing = await env.read(regs.SNAP_TL)
+    carrier = await env.read(regs.SNAP_CPR_LOCK)
     return {"cycle": cycle, "state": eq & 7, "updates": eq >> 16, "restarts": start & 0xFF,
             "reseeds": (start >> 8) & 0xFF, "locks": (pilot & 1, (pilot >> 1) & 1), "eq": eq, "start": start,
-            "pilot": pilot}
+            "pilot": pilot, "timing": (timing >> 1) & 1, "carrier": (carrier & 1, (carrier >> 1) & 1)}
 
 
 def trace_key(s):
-    return s["state"], s["reseeds"], s["restarts"], s["locks"]
+    return s["state"], s["reseeds"], s["restarts"], s["locks"], s["timing"], s["carrier"]
 
 
 # RUN
@@ -188,7 +197,7 @@ async def run_seed(dut, seed, cycles, final_cycles, field_word=None):
     log = dut._log
     p = top_p(dut)
     cfg = channel_config(p, seed)
-    chan_out = channel.run(cfg, cycles + 800, seed=seed)
+    chan_out = channel.run(cfg, max(cycles, FIELD_CYCLES) + 800, seed=seed)
     log.info("seed %d: offset %.5f/T, 500 ppm, %d cycles after the write, last %d checked", seed, cfg.freq_offset,
              cycles, final_cycles)
 
@@ -214,16 +223,17 @@ async def run_seed(dut, seed, cycles, final_cycles, field_word=None):
         await env.clocks(min(POLL, written + cycles - env.cycle))
         s = await status(env)
         if not trace or trace_key(s) != trace_key(trace[-1]):
-            log.info("cycle %d after the write: EQ state %d, %d tap updates, restarts %d, re-seeds %d, pilot lock %s",
-                     s["cycle"] - written, s["state"], s["updates"], s["restarts"], s["reseeds"], s["locks"])
+            log.info("cycle %d after the write: EQ state %d, %d tap updates, restarts %d, re-seeds %d, pilot lock %s, "
+                     "timing lock %d, carrier lock %s", s["cycle"] - written, s["state"], s["updates"], s["restarts"],
+                     s["reseeds"], s["locks"], s["timing"], s["carrier"])
         trace.append(s)
     last = trace[-1]
 
     beats = env.collect()
     windows = polarization_map(env, beats, chan_out, loaded, latency)
-    for (owners, locked), first, end in segments(windows):
-        log.info("cycles %d to %d after the write: %s, both locks %s", first - written, end - written,
-                 describe(owners), "set" if locked else "not set")
+    for (owners, locked), first, end, corr in segments(windows):
+        log.info("cycles %d to %d after the write: %s, both locks %s, mean correlation X %.2f/%.2f, Y %.2f/%.2f",
+                 first - written, end - written, describe(owners), "set" if locked else "not set", *corr.ravel())
     lags = [int(w.lag[pol, w.owner(pol)]) for w in windows for pol in range(2) if w.owner(pol) is not None]
     if lags:
         log.info("carried tributaries found %d to %d symbols from the latency estimate, search %d either side",
