@@ -120,6 +120,22 @@ Failing tests
   The trace form at DGD 0.5 never locks in either build, as expected of the
   release detector there: the two principal states cancel in the Gardner sum
   and in the spectral line, and the lock metric stays between 0.49 and 1.0.
+- Start-up of the small build with ``EQ_CTRL.MU_CMA_SHIFT`` 10 at 500 ppm
+  (``test_top_xy_pol.test_top_xy_pol``, ``make sim-top_xy_pol``, and
+  ``make xy-pol-sweep``). On seed 14 neither output carries a tributary from
+  1,528 cycles after the write on, and no pilot lock is held at 8,000
+  cycles, where both outputs must be on their own tributaries with both
+  locks over the last 1,000 cycles. The correlation guard re-seeds Y twice
+  by then, so no stretch has both outputs on one polarization. With the one
+  correlation test at the end of joint CMA the same seed ended with both
+  outputs on transmitted Y and both locks set from 4,826 cycles on. Over
+  seeds 1 to 16 of ``make xy-pol-sweep`` (12,000 cycles each) the guard
+  leaves no such stretch, but 10 seeds end on their own tributaries against
+  13 before it, and seeds 9, 11 and 16 pass only without the guard. A correlated update seeds Y from X whatever state X is
+  in. On seed 9 Y carried transmitted X cleanly while X had not separated,
+  and the re-seed at about 4,650 cycles took Y off it for the rest of the
+  run. Seed 4 stays in X-only CMA with ten restarts, with and without the
+  guard. The large build ends on its own tributaries in every seed run.
 
 - Surviving mutant M48 (``make mutants``). In ``svl_fdeq_stat`` the FIFO's
   empty flag reaches only the engine's underflow assertion, so no test can
@@ -261,15 +277,16 @@ Other units
   taps centred: lane skews of 31, 0, 24 and 7 samples compensated through
   ``FE_DESKEW`` (2 of 6 seeds lock one pilot search only, ``XY_SKEW=31,0,24,7``)
   and ``EQ_CTRL.MU_CMA_SHIFT`` 10 at 500 ppm (4 of 8 seeds lock neither,
-  ``XY_MU_CMA=10 XY_PPM=500``). Both happen before and after the realignment
-  reach grew, and their cause has not been found.
-- The Y re-seed test of the equalizers correlates the two outputs at lags of
-  up to 3 symbols (15 taps) and 16 symbols (FD), while a filter that settles
-  off its centre tap leaves the outputs up to 7 (15 taps) or 32 (FD) symbols
-  apart. A Y output that converges onto the polarization of X further away
-  than the test's lags is not re-seeded, and both outputs then carry the
-  same tributary. The conjugate-reversed seed starts Y on the other
-  polarization, and no test has shown such a convergence.
+  ``XY_MU_CMA=10 XY_PPM=500``, and 5 of 8 with the correlation guard). Both
+  happen before and after the realignment reach grew, and their cause has
+  not been found.
+- The Y re-seed test of the FD equalizer correlates the two outputs once,
+  at the end of joint CMA, at lags of up to 16 symbols, while a filter that
+  settles off its centre tap leaves the outputs up to 32 symbols apart. A Y
+  output that converges onto the polarization of X later or further away is
+  not re-seeded, and both outputs then carry the same tributary. The 15-tap
+  equalizer had the same fault at lags beyond 3 symbols, which its
+  correlation guard removes (``make xy-pol-sweep``, see Failing tests).
 - The whole-band inverse of the fibre fits the 64-sample overlap only up to
   2.5 T^2, so the specification's CD set is band-limited. It serves up to
   4.07 T^2 (P = 32) and 4.02 T^2 (P = 96), and at 4.0 T^2 its block ends

@@ -321,20 +321,25 @@ Top-level tests
        DP-QPSK with pilots, RRC 0.2 at two samples per symbol, no
        dispersion, 500 ppm slow, a random rotation and an offset within
        0.01/T drawn from the seed, a linewidth of 2e-6/T, 32 codes RMS per
-       lane and 20 dB. Each output is cut into windows of four beats (two in
-       the large build), and each window is correlated with both transmitted
-       streams, pilots set to zero, at every lag within eight blocks of the
-       latency and at any phase. An output carries a tributary when the
+       lane and 20 dB. The channel is drawn for 12,000 cycles, and the CI
+       case runs the first 8,000 of them. Each output is cut into windows of
+       four beats (two in the large build). The products of each symbol's
+       hard decision with the conjugate of the one before, which no carrier
+       phase or offset changes, are correlated with those of both
+       transmitted streams, pilots excluded, at every lag within eight
+       blocks of the latency. An output carries a tributary when the
        correlation, normalized to the window, is at least 0.9. In every
        window of the last 1,000 cycles X must carry transmitted X and Y
        transmitted Y, with both pilot-lock bits of ``tuser`` set. A stretch
        with both outputs on one tributary and both lock bits set ends only at
        a window where lock is lost or the outputs carry two tributaries, and
-       it must not exceed 146 cycles (142 in the large build): 16 updates of
-       four blocks, since a merge that starts late in a guard period is
-       decided by the next full period, a ``LEAD`` of at most 72 blocks, two
-       idle cycles and two windows. ``SNAP_EQ``, ``SNAP_EQ_START`` and
-       ``SNAP_PILOT`` are logged every 256 cycles.
+       it must not exceed 146 cycles (142 in the large build). The bound
+       adds 16 updates of four blocks, because a merge that starts late in a
+       guard period is decided by the next full period, a ``LEAD`` of at
+       most 72 blocks, two idle cycles and two windows. ``SNAP_EQ``,
+       ``SNAP_EQ_START`` and
+       ``SNAP_PILOT`` are logged every 256 cycles, with the timing and
+       carrier locks.
    * - ``sim-top_diff``
      - ``test_top_differential``
      - A step of +90 degrees with ``DIFF_EN`` 0: wrong decisions only from two
@@ -621,6 +626,51 @@ the change, on a shared machine.
      - both pass. Pilot lock 328 cycles after the tap writes, offsets 1 and
        50 at 15 symbols, 600 beats aligned
      - 78 s for the two
+
+Two outputs on one polarization
+-------------------------------
+
+Before the correlation guard the 15-tap equalizer compared its outputs once,
+at the end of joint CMA, at lags of up to three symbols. An output that
+converged later onto the polarization the other one carried stayed there
+with both pilot searches locked and no re-seed. We ran the case of
+``sim-top_xy_pol`` with ``make xy-pol-sweep`` (12,000 cycles after the
+write per seed) on the RTL with the one test and on the RTL with the guard.
+A run passes when both outputs end on their own tributaries with both locks
+over the last 1,000 cycles and no locked stretch on one polarization
+exceeds the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, seeds
+     - one test at the end of joint CMA
+     - correlation guard
+   * - P = 32, 1 to 16
+     - 13 pass. Seeds 5 and 14 end with both outputs on transmitted Y,
+       locked from 7,471 and 4,826 cycles after the write to the end, no
+       re-seed. Seed 4 stays in X-only CMA (ten restarts)
+     - 10 pass, seeds 8 and 13 after one and two re-seeds. No locked
+       stretch on one polarization in any seed. Seeds 5, 9, 11, 14 and 16
+       are re-seeded two to five times and do not end on their own
+       tributaries with both locks, and seed 4 fails as before
+   * - P = 96, 1 to 12
+     - 8 pass. Seeds 4, 5 and 12 end with both outputs on transmitted X
+       (locked from 4,625, 3,912 and 4,571 cycles on) and seed 10 on
+       transmitted Y (from 5,905 cycles on), no re-seed
+     - 12 pass, seeds 4, 5, 10 and 12 after one or two re-seeds. No locked
+       stretch on one polarization
+
+``make xy-sweep XY_MU_CMA=10 XY_PPM=500`` on the same two RTL versions
+passes seeds 1, 2 and 7 in both. Seeds 3, 4, 5 and 8 lock neither pilot
+search within 6,000 cycles in both. Seed 6 locks with output X on
+transmitted Y before the guard and locks neither search after it.
+
+The CI case, seed 14 of the small build over 8,000 cycles, fails on both:
+before the guard with both outputs on transmitted Y and both locks set for
+3,185 cycles, and with the guard with neither output on a tributary
+(Known issues). ``make sim-top_xy_pol`` took 70 s of CPU time and ``make
+sim-top_xy_pol96`` (seed 5, 12,000 cycles, passing with the guard) 346 s.
 
 Unit tests
 ----------
