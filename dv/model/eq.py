@@ -261,11 +261,12 @@ class EqModel:
         if action == "restart":
             self.restarts = (self.restarts + 1) % 256
             restart_taps(self.taps, self.restarts)
-        elif action is not None:
+        elif action == "seed":
             seed_y(self.taps)
             self.phase = PHASE_JOINT
-            if action == "reseed":
-                self.reseeds = (self.reseeds + 1) % 256
+        elif action == "reseed":
+            seed_y(self.taps)
+            self.reseeds = (self.reseeds + 1) % 256
         if action is not None:
             self.clear_guard()
             self.gen ^= 1
