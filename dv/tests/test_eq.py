@@ -98,13 +98,13 @@ class Stream:
             out.append(port)
         return out
 
-    def expected(self, total):
+    def expected(self, total, model_class=eq.EqModel):
         """Model records per input cycle, the model, and per-cycle port values of the slow outputs.
 
         ports["rdata"][t] is tap_rdata_o in cycle t, None where the read met a snapshot pulse;
         ports["stat"][t] holds restarts and reseeds in cycle t.
         """
-        model = eq.EqModel(self.p)
+        model = model_class(self.p)
         records = []
         rdata = [0] * (total + 1)
         stat = [model.status()] * (total + 1)
@@ -289,14 +289,15 @@ def block_modes(stream, records):
     return np.array([f["mode"] for f in fields]), np.array([f["usable"] for f in fields])
 
 
-def reseed_blocks(stream, records):
-    """Valid index of the completing block of every re-seed that stat_o.reseeds shows.
+def reseed_blocks(stream, records=None, counts=None):
+    """Valid index of the completing block of every re-seed that stat_o.reseeds (or counts) shows.
 
     The count changes at the end of cycle E + 6 of an error block that left the unit as input
     block E - PAIR.
     """
-    layout = STRUCTS["stat_eq_t"]
-    counts = [unpack_struct(layout, rec["stat_o"])["reseeds"] for rec in records]
+    if counts is None:
+        layout = STRUCTS["stat_eq_t"]
+        counts = [unpack_struct(layout, rec["stat_o"])["reseeds"] for rec in records]
     index = np.cumsum(stream.valid) - 1
     events = []
     for t in range(1, len(counts)):
@@ -398,9 +399,41 @@ async def test_guard_lags(dut):
     assert found[8] == 0, "a lag of 8 symbols re-seeded"
 
 
+def check_reseed_phases(modes, events, first, blocks):
+    """Re-seeds from `first` on in DD-LMS and RDE, each keeping its phase, one per correlated guard."""
+    stage = {eq.ERR_DD: [], eq.ERR_RDE: []}
+    steady = np.zeros(blocks, dtype=bool)
+    for k in events:
+        if k + eq.LEAD >= blocks:
+            continue
+        assert k >= first, f"re-seed at block {k} with corr_thresh 0"
+        assert modes[k] in stage and np.all(modes[k:k + eq.LEAD + 1] == modes[k]), \
+            f"re-seed at block {k} in mode {modes[k]}, mode {modes[k + eq.LEAD]} LEAD blocks later"
+        stage[modes[k]].append(k)
+
+    # Each further guard in the phase re-seeds again
+    for found in stage.values():
+        for a, b in zip(found, found[1:]):
+            want, _ = guard_cadence(a + eq.LEAD, steady, blocks - 1)
+            assert want and b == want[0], f"re-seeds at blocks {a} and {b}, expected the next at {want[:1]}"
+            assert np.all(modes[a:b + 1] == modes[a]), f"mode left {modes[a]} between re-seeds at {a} and {b}"
+    assert len(stage[eq.ERR_DD]) >= 2 and len(stage[eq.ERR_RDE]) >= 2, f"re-seeds by phase: {stage}"
+    return stage
+
+
+class ReseedToJoint(eq.EqModel):
+    """The model with a re-seed that goes back to joint CMA from every phase."""
+
+    def _decide(self, cfg):
+        action = super()._decide(cfg)
+        if action == "reseed":
+            self.phase = eq.PHASE_JOINT
+        return action
+
+
 @cocotb.test()
 async def test_guard_dd_rde(dut):
-    """Y a copy of X: no re-seed with corr_thresh 0, then re-seeds out of DD-LMS and out of RDE back to joint CMA."""
+    """Y a copy of X: no re-seed with corr_thresh 0, then re-seeds in DD-LMS and in RDE that keep the phase."""
     p = build_p(dut)
     blocks = 1050
     quiet = dict(mu_cma_shift=9, cma_x_updates=4, cma_xy_updates=2, rde_updates=200, corr_thresh=0)
@@ -418,16 +451,19 @@ async def test_guard_dd_rde(dut):
     dut._log.info("%d DD-LMS blocks and %d guard tests with corr_thresh 0, re-seeds at blocks %s", dd_blocks,
                   tests_off, events)
     assert dd_blocks >= 100 and tests_off >= 2, "DD-LMS with corr_thresh 0 not exercised"
-    stage = {eq.ERR_DD: [], eq.ERR_RDE: []}
-    for k in events:
-        if k + eq.LEAD >= blocks:
-            continue
-        assert k >= 350, f"re-seed at block {k} with corr_thresh 0"
-        assert modes[k] in stage and modes[k + eq.LEAD - 1] == modes[k], \
-            f"re-seed at block {k} in mode {modes[k]}"
-        assert modes[k + eq.LEAD] == eq.ERR_CMA, f"block {k + eq.LEAD} after a re-seed not in joint CMA"
-        stage[modes[k]].append(k)
-    assert len(stage[eq.ERR_DD]) >= 2 and len(stage[eq.ERR_RDE]) >= 2, f"re-seeds by phase: {stage}"
+    stage = check_reseed_phases(modes, events, 350, blocks)
+    dut._log.info("re-seeds in DD-LMS at %s, in RDE at %s", stage[eq.ERR_DD], stage[eq.ERR_RDE])
+
+    # The same checks fail on the model that re-seeds into joint CMA
+    old, _, old_ports = stream.expected(len(records) - eq.LAT, model_class=ReseedToJoint)
+    old_modes = np.array([old[t]["mode"] for t in stream.slots])
+    old_events = reseed_blocks(stream, counts=[st["reseeds"] for st in old_ports["stat"]])
+    try:
+        check_reseed_phases(old_modes, old_events, 350, blocks)
+    except AssertionError as error:
+        dut._log.info("re-seed into joint CMA fails: %s", error)
+    else:
+        raise AssertionError("the checks pass on a model that re-seeds into joint CMA")
 
 
 # CLOSED LOOP
