@@ -713,9 +713,9 @@ run in both builds, the large one as ``NAME96``.
        and the centroid port. A closed loop through a random rotation, idle
        invariance and a reset in mid-traffic. The correlation guard with the
        Y input a copy of X or X delayed by 4 to 8 symbols: re-seeds exactly
-       every eight unfrozen windows in joint CMA, out of DD-LMS and RDE back to
-       joint CMA, none with ``corr_thresh`` 0, lags of up to 7 symbols caught
-       and 8 not.
+       every eight unfrozen windows in joint CMA, in DD-LMS and in RDE with
+       the phase kept, none with ``corr_thresh`` 0, lags of up to 7 symbols
+       caught and 8 not.
    * - ``sim-eq_cma``, ``sim-eq_cma96``
      - ``test_eq_cma``
      - Closed loop with CMA and DD errors formed as the carrier recovery

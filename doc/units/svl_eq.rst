@@ -605,8 +605,9 @@ from ``stat_o.reseeds`` and the phase from ``side_o.mode``.
      - ``cma_xy_updates`` 2, ``corr_thresh`` 0 for 350 blocks, then 0.5 in
        QPSK, then 16QAM with ``dd_en`` 0
      - no re-seed with ``corr_thresh`` 0 through six guard tests in DD-LMS,
-       then at least two re-seeds out of DD-LMS and two out of RDE, each
-       putting joint CMA in force exactly LEAD blocks later
+       then at least two re-seeds in DD-LMS and two in RDE, each keeping its
+       phase in force through the LEAD blocks after it, and every further
+       guard in that phase re-seeding again, one ``reseeds`` step each
 
 ``make sim-eq96_seeds`` (outside CI) runs seeds 73 to 77 on the large build,
 bit-exact with the model, with rotations of 1.6, 88.0, 55.0, 63.9 and 47.1
