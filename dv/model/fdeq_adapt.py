@@ -240,7 +240,6 @@ class Sequence:
         action = None
         correlated = self.phase != PHASE_X and self.guard(cfg, match, p)
         if correlated:
-            self.phase = PHASE_JOINT
             action = "reseed"
         elif self.phase == PHASE_X:
             run = min(self.run + 1, 255) if disp < cfg["conv_thresh"] else 0
