@@ -587,7 +587,7 @@ async def test_correlation_threshold(dut):
     want, model = logged_run(sc)
     actions = [(d["statistic"], d["action"]) for d in closes(model, 0)]
     assert actions[:2] == [(first["statistic"], None), (second["statistic"], "reseed")], f"closes {actions}"
-    check_mutants(dut, sc, want, [with_sequence(AtLimit), with_sequence(AllSymbols)])
+    check_mutants(dut, sc, want, [with_sequence(AtLimit), with_sequence(AllSymbols), with_sequence(ReseedToJoint)])
     got = await run_dut(dut, sc)
     compare(sc, got, want)
     check_stat(sc, got, model)
@@ -676,6 +676,16 @@ class ShortGuard(fa.Sequence):
 
 class LongGuard(fa.Sequence):
     guard_updates = fa.GUARD_UPDATES + 1
+
+
+class ReseedToJoint(fa.Sequence):
+    """A re-seed in RDE or DD-LMS goes back to joint CMA."""
+
+    def decide(self, cfg, disp, match, p):
+        action = super().decide(cfg, disp, match, p)
+        if action == "reseed":
+            self.phase = fa.PHASE_JOINT
+        return action
 
 
 class IdleWhenOff(fa.Sequence):
@@ -807,20 +817,24 @@ def stat_trace(got):
     return [unpack_struct(STRUCTS["stat_eq_t"], g["stat_o"]) for g in got]
 
 
-def check_reseed(stats, start, phase_before, label, limit=2 * fa.GUARD_UPDATES):
-    """The unit's ports after the last write of cycle `start`: exactly one re-seed within `limit` updates, then
-    joint CMA. Returns the cycle in which stat_o.reseeds moved."""
+def check_reseed(stats, start, phase, label, limit=2 * fa.GUARD_UPDATES):
+    """The unit's ports after the last write of cycle `start`: exactly one re-seed within `limit` updates, and
+    `phase` in force throughout, up to the second update put in force after it. Returns the cycle in which
+    stat_o.reseeds moved."""
     before = stats[start]
-    assert before["phase"] == phase_before, f"{label}: phase {before['phase']} at the write, expected {phase_before}"
+    assert before["phase"] == phase, f"{label}: phase {before['phase']} at the write, expected {phase}"
     moved = next((c for c in range(start, len(stats)) if stats[c]["reseeds"] != before["reseeds"]), None)
     assert moved is not None, f"{label}: no re-seed after the write in cycle {start}"
     assert stats[moved]["reseeds"] == (before["reseeds"] + 1) % 256, f"{label}: reseeds jumped"
     updates = (stats[moved]["updates"] - before["updates"]) % (1 << 16)
     assert updates <= limit, f"{label}: re-seed after {updates} updates"
-    # A tap write in the cycle of the decision leaves joint CMA to the flip of the next update, five rounds on
-    joint = next((c for c in range(moved, min(moved + 10 * 40, len(stats))) if stats[c]["phase"] == fa.PHASE_JOINT),
-                 None)
-    assert joint is not None, f"{label}: joint CMA not in force after the re-seed"
+
+    # A tap write in the cycle of the decision drops the re-seed's own flip, so wait for two flips
+    held = next((c for c in range(moved, len(stats))
+                 if (stats[c]["updates"] - stats[moved]["updates"]) % (1 << 16) >= 2), None)
+    assert held is not None, f"{label}: fewer than two updates put in force after the re-seed"
+    left = next((c for c in range(start, held + 1) if stats[c]["phase"] != phase), None)
+    assert left is None, f"{label}: phase {stats[left]['phase']} in cycle {left}, the re-seed kept {phase}"
     return moved
 
 
@@ -874,7 +888,7 @@ async def copies_re_seeded(dut, sc, events, phases, mutants):
 
 
 async def dd_copies(dut, lags, cycles, mutants):
-    """From DD-LMS, Y put on X's polarization at the first lag, then after the re-seed and DD-LMS again at the
+    """From DD-LMS, Y put on X's polarization at the first lag, then after the re-seed, still in DD-LMS, at the
     second."""
     p = build_p(dut)
     sc = guard_scenario(p, cycles, 301)
@@ -892,7 +906,7 @@ async def dd_copies(dut, lags, cycles, mutants):
 @cocotb.test()
 async def test_guard_in_dd(dut):
     """Y written onto X's polarization in DD-LMS, 17 symbols later and 32 earlier: each re-seeded by the guard."""
-    await dd_copies(dut, (17, -32), 4500, [with_sequence(NarrowLags), NoHistory])
+    await dd_copies(dut, (17, -32), 4500, [with_sequence(NarrowLags), NoHistory, with_sequence(ReseedToJoint)])
 
 
 @cocotb.test()
@@ -911,9 +925,10 @@ async def test_guard_in_joint_and_rde(dut):
 
     want, model, stats = await copies_re_seeded(dut, sc, [(joint_write, 24), (rde_write, -20)],
                                                 [fa.PHASE_JOINT, fa.PHASE_RDE],
-                                                [with_sequence(ShortGuard), with_sequence(LongGuard)])
-    last = [stats[c]["phase"] for c in range(rde_write, sc.cycles)]
-    assert fa.PHASE_RDE in last[last.index(fa.PHASE_JOINT):], "RDE not resumed after the re-seed"
+                                                [with_sequence(ShortGuard), with_sequence(LongGuard),
+                                                 with_sequence(ReseedToJoint)])
+    left = next((c for c in range(rde_write, sc.cycles) if stats[c]["phase"] != fa.PHASE_RDE), None)
+    assert left is None, f"RDE left in cycle {left} after the re-seed"
 
 
 @cocotb.test()
@@ -932,7 +947,7 @@ async def test_guard_cadence(dut):
     closing = decision_at_count(model, early, fa.GUARD_UPDATES)
     harmless_write(sc, closing)
 
-    # After the re-seed and DD-LMS again, a second copy and a new modulation 16 decisions later
+    # After the re-seed, still in DD-LMS, a second copy and a new modulation 16 decisions later
     _, model = logged_run(sc, closing, 8)
     reseed = reseed_after(model, closing)
     assert reseed["cycle"] == closing, "the closing decision did not re-seed"
@@ -944,7 +959,7 @@ async def test_guard_cadence(dut):
     counts = [d["count"] for d in model.decisions if copied < d["cycle"] <= closing]
     assert counts == list(range(1, 21)) + list(range(1, fa.GUARD_UPDATES + 1)), f"guard counts {counts}"
     check_mutants(dut, sc, want, [KeptOverChange, KeptOverModChange, ClearedFirst, with_sequence(ShortGuard),
-                                  with_sequence(LongGuard)])
+                                  with_sequence(LongGuard), with_sequence(ReseedToJoint)])
 
     got = await run_dut(dut, sc)
     compare(sc, got, want)
@@ -979,7 +994,7 @@ async def test_guard_freeze_and_off(dut):
     assert close and close[0]["action"] is None, "the close with corr_thresh 0 re-seeded"
     assert 65536 * close[0]["statistic"] > fa.guard_limit(p, GUARD_THRESH), "the outputs were not correlated"
     reseed = reseed_after(model, copied)
-    check_mutants(dut, sc, want, [with_sequence(IdleWhenOff), FrozenCounted])
+    check_mutants(dut, sc, want, [with_sequence(IdleWhenOff), FrozenCounted, with_sequence(ReseedToJoint)])
 
     got = await run_dut(dut, sc)
     compare(sc, got, want)

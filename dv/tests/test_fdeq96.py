@@ -1,7 +1,7 @@
 import cocotb
 
-from test_fdeq import (NarrowLags, bit_true, build_p, check_stat, dd_copies, start_up_scenario, summary,
-                       with_sequence)
+from test_fdeq import (NarrowLags, ReseedToJoint, bit_true, build_p, check_stat, dd_copies, start_up_scenario,
+                       summary, with_sequence)
 
 
 @cocotb.test()
@@ -20,4 +20,4 @@ async def test_start_up_bit_true_large(dut):
 @cocotb.test()
 async def test_guard_in_dd_large(dut):
     """Y written onto X's polarization in DD-LMS at P = 96, 17 symbols earlier and 32 later, each re-seeded."""
-    await dd_copies(dut, (-17, 32), 4500, [with_sequence(NarrowLags)])
+    await dd_copies(dut, (-17, 32), 4500, [with_sequence(NarrowLags), with_sequence(ReseedToJoint)])
