@@ -1054,7 +1054,9 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        output 17 symbols later and, after the re-seed, 32 symbols earlier in
        DD-LMS; 24 symbols later in joint CMA before its end and 20 earlier in
        RDE (16QAM). Each copy is re-seeded within 64 updates, ``reseeds`` on
-       ``stat_o`` goes up by one and joint CMA comes into force. A tap write
+       ``stat_o`` goes up by one, and the phase of the re-seed stays in force
+       on ``stat_o`` until two more updates have come into force. In the
+       16QAM scenario RDE then holds to the end. A tap write
        in the cycle of the 20th decision after a copy restarts the count, one
        in the cycle of the closing decision still lets it re-seed, and a new
        modulation 16 decisions after a second copy restarts the count again.
@@ -1067,11 +1069,13 @@ Every cycle is compared with the model: ``x_o`` and ``y_o`` of valid blocks,
        block, a guard of 31 or 33 updates, a guard kept over a tap write or a
        new modulation, a tap write that clears the guard ahead of its
        decision, frozen updates counted, no guard while ``corr_thresh`` is 0,
-       a statistic at the limit re-seeding, and J = P.
+       a statistic at the limit re-seeding, J = P, and a re-seed in RDE or
+       DD-LMS that goes back to joint CMA.
    * - ``sim-fdeq96``
      - The start-up sequence at P = 96 on 700 cycles, and Y written onto the
        X output 17 symbols earlier and then 32 later in DD-LMS, each re-seeded
-       by the guard (the copy with lags of at most 16 must differ).
+       by the guard (the copies with lags of at most 16 and with a
+       re-seed back to joint CMA must differ).
    * - ``sim-fdeq_epoch``
      - Short epochs at U = 32 and U = 256 with idles: freeze, steps, the
        X-only test, and the guard limit set for the epoch of exactly the
@@ -1097,10 +1101,13 @@ merged into this tree.
      - run time
    * - ``sim-fdeq``
      - 14 of 14 pass, no assertion fired
-     - 333 s
+     - 388 s
    * - ``sim-fdeq96``
      - 2 of 2 pass
-     - 85 s
+     - 113 s
+   * - ``sim-fdeq_epoch``
+     - 2 of 2 pass
+     - 38 s
    * - ``sim-fdeq_converge``
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995

@@ -667,7 +667,8 @@ carrier phase.
 The correlation guard is tested with tap writes that give Y the polarization
 of the X output at a lag of 17 to 32 symbols, either way, in DD-LMS, in joint
 CMA before ``cma_xy_updates`` and in RDE. Each copy must be re-seeded within
-64 updates, with ``reseeds`` one higher and joint CMA in force on ``stat_o``.
+64 updates, with ``reseeds`` one higher and the phase of the re-seed still in
+force on ``stat_o``.
 Further scenarios put tap writes and a change of modulation on the decisions
 of a running guard, freeze it, and set ``corr_thresh`` to 0 and to the exact
 statistic of a close. Every guard scenario is also run on copies of the model
