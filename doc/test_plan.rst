@@ -1112,7 +1112,7 @@ merged into this tree.
      - 2 of 2 pass. At DGD 2.5 X and Y correlate 0.9995 with their own
        polarization at 29.6 dB. At DGD 7.5 they correlate 0.9994 and 0.9995
        at 29.6 and 29.7 dB, and the two outputs leave 8 symbols apart.
-     - 390 s
+     - 97 s
 
 Frequency-domain builds at the top
 ----------------------------------
