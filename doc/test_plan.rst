@@ -1288,7 +1288,7 @@ at P = 32.
      - result
      - run time
    * - ``sim-top_fd``
-     - 2 of 3 pass and ``test_top_fd_qpsk`` fails as listed (no lock within
+     - 3 of 4 pass and ``test_top_fd_qpsk`` fails as listed (no lock within
        2,500 cycles of the commit, X-only CMA throughout). 2,133 cycles and
        1,964 beats equal to the chain model, latency 168 cycles for both
        commits, equal to ``LATENCY``. With the 12-symbol skew both pilots
