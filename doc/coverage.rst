@@ -101,8 +101,8 @@ Assertions add no line or branch points, so no exclusion is needed for them.
 Results
 -------
 
-In the CI run of ``1e51415`` (``make ci``), ``make coverage-report`` gave
-98.9% of lines and 97.0% of branch arms over the runs of ``COV_TESTS``
+In the CI run of ``93f6210`` (``make ci``), ``make coverage-report`` gave
+98.8% of lines and 97.0% of branch arms over the runs of ``COV_TESTS``
 (97.8% of branch arms on the release tree, before the FD equalizer joined the
 set), both above the 90% target, and every bin of every cover point of the test plan was
 hit. The tests that fail today ran in the coverage build as well, and their

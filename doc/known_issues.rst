@@ -366,15 +366,11 @@ Verification gaps
   polls for lock up to cycle 6,000. A seed that locks later fails that test
   on its lock time, not on the estimate. No target bounds the lock time of
   the whole chain.
-- CI time. The requirement of this round is at most 10,000 s of CPU for the
-  whole ``.ci/run``. The release test set took about 10,600 s, the shared
-  compiler cache and grouped unit models of the Verilator builds saved about
-  330 s, and the tests of the FD builds and the determinant form add about
-  2,000 s (their CI targets, ``fdeq`` in the coverage set and nine mutant
-  rows), and the offset-edge and X/Y reach tests about 500 s more, so the
-  run is over the budget: 12,054 s on ``1e51415`` (28:31 on 8 cores,
-  ``.ci/run``). Moving runs out of CI was not done,
-  because every test of the released builds stays in the CI set.
+- CI time. The budget is 10,000 s of CPU for the whole ``.ci/run``. The run
+  on ``93f6210`` used 6,622 s (20:21 on 8 cores), and the one on
+  ``1e51415`` 12,054 s (28:31) with 19 fewer test results. We have not
+  found what makes the two differ by more than the tests they run, so the
+  margin of the budget is not known.
 
 - The 20-seed 45 degree start runs on the model in CI with three seeds on
   the RTL (``make sim-eq45``). The 20 RTL seeds run in

@@ -630,12 +630,12 @@ the change, on a shared machine.
 Two outputs on one polarization
 -------------------------------
 
-Before the correlation guard the 15-tap equalizer compared its outputs once,
-at the end of joint CMA, at lags of up to three symbols. An output that
+Without the correlation guard the 15-tap equalizer compared its outputs
+once, at the end of joint CMA, at lags of up to three symbols. An output that
 converged later onto the polarization the other one carried stayed there
 with both pilot searches locked and no re-seed. We ran the case of
 ``sim-top_xy_pol`` with ``make xy-pol-sweep`` (12,000 cycles after the
-write per seed) on the RTL with the one test and on the RTL with the guard.
+write per seed) on the RTL with that one test and on the RTL with the guard.
 A run passes when both outputs end on their own tributaries with both locks
 over the last 1,000 cycles and no locked stretch on one polarization
 exceeds the bound.
@@ -650,27 +650,28 @@ exceeds the bound.
      - 13 pass. Seeds 5 and 14 end with both outputs on transmitted Y,
        locked from 7,471 and 4,826 cycles after the write to the end, no
        re-seed. Seed 4 stays in X-only CMA (ten restarts)
-     - 10 pass, seeds 8 and 13 after one and two re-seeds. No locked
-       stretch on one polarization in any seed. Seeds 5, 9, 11, 14 and 16
-       are re-seeded two to five times and do not end on their own
-       tributaries with both locks, and seed 4 fails as before
+     - 15 pass, seven of them after one or two re-seeds (seeds 5, 8, 9, 11,
+       13, 14 and 16). No locked stretch on one polarization in any seed.
+       Seed 4 stays in X-only CMA as before
    * - P = 96, 1 to 12
      - 8 pass. Seeds 4, 5 and 12 end with both outputs on transmitted X
        (locked from 4,625, 3,912 and 4,571 cycles on) and seed 10 on
        transmitted Y (from 5,905 cycles on), no re-seed
-     - 12 pass, seeds 4, 5, 10 and 12 after one or two re-seeds. No locked
-       stretch on one polarization
+     - 12 pass, seeds 4, 5, 10 and 12 after one re-seed. No locked stretch
+       on one polarization
 
-``make xy-sweep XY_MU_CMA=10 XY_PPM=500`` on the same two RTL versions
-passes seeds 1, 2 and 7 in both. Seeds 3, 4, 5 and 8 lock neither pilot
-search within 6,000 cycles in both. Seed 6 locks with output X on
-transmitted Y before the guard and locks neither search after it.
+``make xy-sweep XY_MU_CMA=10 XY_PPM=500`` (lane skews, DC and the checks of
+``sim-top_xy_reach``) passes seeds 1, 2 and 7 on both RTL versions. Seeds
+3, 4 and 8 lock neither pilot search within 6,000 cycles on both. Seed 5
+locks neither without the guard and passes with it, and seed 6 locks with
+output X on transmitted Y without the guard and locks neither search with
+it.
 
-The CI case, seed 14 of the small build over 8,000 cycles, fails on both:
-before the guard with both outputs on transmitted Y and both locks set for
-3,185 cycles, and with the guard with neither output on a tributary
-(Known issues). ``make sim-top_xy_pol`` took 70 s of CPU time and ``make
-sim-top_xy_pol96`` (seed 5, 12,000 cycles, passing with the guard) 346 s.
+The CI case is seed 14 of the small build over 8,000 cycles. Without the
+guard both outputs carry transmitted Y with both locks set for the last
+3,185 cycles, and with it the test passes after one re-seed. ``make
+sim-top_xy_pol`` took 70 s of CPU time and ``make sim-top_xy_pol96`` (seed
+5, 12,000 cycles) 346 s.
 
 Unit tests
 ----------

@@ -60,9 +60,9 @@ packages of `dv/requirements.txt` first. A single test runs as `make sim-NAME`
 or, on Verilator, `make sim-verilator-NAME`, and `make test-verilator` runs
 every test on Verilator. A test listed in `dv/known_failures.txt` fails CI
 unless it fails with the message its entry gives. `.ci/run` from a clean
-clone, with an empty environment but PATH, on 8 cores, passed in 28:31 with
-421 test results passed and 8 known failures, and its processes used 12,054 s
-of CPU time (commit `1e51415`).
+clone, with an empty environment but PATH, on 8 cores, passed in 20:21 with
+440 test results passed and 8 known failures, and its processes used 6,622 s
+of CPU time (commit `93f6210`).
 
 Long measurements run outside CI by name. On the bit-true DPLL: `cpr-capture`,
 `cpr-jitter`, `cpr-aid`, `cpr-reach`, `cpr-gate`, `cpr-step`, `cpr-gate-qam`,
@@ -106,11 +106,12 @@ checks](doc/layout.rst) the sign-off runs.
 | whole-chain penalty at DGD 0.5, QPSK, determinant form, one seed | +0.09 dB; the trace form does not lock there | 0.5 dB | `ber-sweep DGD=0.5 FORM=det BER_SEEDS=1` |
 | ADC-to-LLR latency, EB excluded, small / large | 137 / 132 cycles, equal to `LATENCY`, constant across reset, relock, mode change and LOS | 200 cycles (large) | `sim-top_gaps`, `sim-top_reset`, `sim-top96` |
 | ADC-to-LLR latency, FD builds, small / large | 168 / 163 cycles, equal to `LATENCY`, measured at two commits; at the reset FD steps the small build never leaves X-only CMA (missed) and the large build was not run to lock | 200 cycles (large) | `sim-top_fd`, `sim-top_fd96` |
+| equalizer outputs at `EQ_CTRL.MU_CMA_SHIFT` two below reset, 500 ppm, small / large | no locked stretch on one polarization in 16 / 12 seeds; 15 / 12 end on their own tributaries, seed 4 of the small build stays in X-only CMA with no lock | never both outputs on one polarization | `xy-pol-sweep`, `sim-top_xy_pol` |
 | CD SQNR against numpy.fft, worst input, small / large | 44.0 / 43.2 dB | 35 dB | `sim-cd_sqnr`, `sim-cd_sqnr96` |
 | FD filter path SQNR against numpy.fft overlap-save, random 65-tap 2x2 filter, RMS 128 / 32, small / large | 61.6 / 50.0 dB, 61.5 / 50.2 dB | 35 dB | `sim-fdeq_filt`, `sim-fdeq_filt96` |
 | FD equalizer against its model, with idles, reset, relock, U and mode commits, tap access | bit-exact, loop delay 167 steps | | `sim-fdeq`, `sim-fdeq96` |
 | FD equalizer settings over commit epochs shorter than U blocks, unit and top | bit-exact with the model, `SNAP_EQ` update counts as the marking rule gives | | `sim-fdeq_epoch`, `sim-top_fd_epoch` |
-| line and branch coverage, coverage set `COV_TESTS` | 98.9% of lines, 97.0% of branch arms, every cover point hit | 90% | `coverage-report` |
+| line and branch coverage, coverage set `COV_TESTS` | 98.8% of lines, 97.0% of branch arms, every cover point hit | 90% | `coverage-report` |
 | formal proofs at P = 4 (EB conservation and order, atomic commit, pilot lock and slip) | all proved by induction | proved | `formal` |
 | 39 one-line RTL faults, 9 of them in the FD equalizer | 29 killed, 7 proved equivalent, 2 waived, M48 survives (known issues) | at most 2 waived | `mutants`, `mutants-equiv` |
 | synthesis at the slow corner, small build, unit by unit | every unit meets 3,125 ps, worst +12.4 ps (`svl_demap`), `svl_cpr` +64.9 ps and `svl_foe` +119.1 ps only when built for 2,750 ps (built for the clock, -317 ps on an earlier commit and -42.7 ps) | no negative slack | `synth-unit`, `synth-part RUN=glue` |
